@@ -1,0 +1,136 @@
+# Itasca-ESW build: lint, test, elab (the CI targets), and the corpus generator.
+#
+#   make lint test elab          what CI runs
+#   make test TB=prs CFG=lab     one testbench, one configuration
+#   make corpus                  regenerate tests/cases/ with scapy
+#
+# Every build product goes under $(BUILD). A testbench registers itself in a file
+# dv/tb/<name>/tb.mk (see dv/tb/README.rst).
+
+SHELL := /bin/bash
+BUILD ?= build
+CFGS ?= edge lab
+CFG ?= $(CFGS)
+TB ?=
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON ?= python3
+
+TOP_edge := ita_esw_edge
+TOP_lab := ita_esw_lab
+CFG_edge := ita_cfg_pkg::CFG_EDGE
+CFG_lab := ita_cfg_pkg::CFG_LAB
+
+RTL_F := rtl/ita_esw.f
+SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+
+.PHONY: all lint lint-verilator lint-slang lint-format test elab corpus corpus-check clean
+all: lint test elab
+
+# ---------------------------------------------------------------------------------------------
+# lint: Verilator -Wall and slang on each shipped configuration, Verible format check
+# ---------------------------------------------------------------------------------------------
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@set -e; for c in $(CFGS); do \
+	  top=$$( [ $$c = edge ] && echo $(TOP_edge) || echo $(TOP_lab) ); \
+	  echo "lint: verilator -Wall $$top"; \
+	  $(VERILATOR) --lint-only -Wall --timing lint/verilator.vlt -F $(RTL_F) --top-module $$top; \
+	done
+
+lint-slang:
+	@set -e; for c in $(CFGS); do \
+	  top=$$( [ $$c = edge ] && echo $(TOP_edge) || echo $(TOP_lab) ); \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -q --error-limit=50 -F $(RTL_F) --top $$top; \
+	done
+
+lint-format:
+	@echo "lint: verible-verilog-format --verify on $(words $(SV_SOURCES)) files"
+	@fail=0; for f in $(SV_SOURCES); do \
+	  if ! $(VERIBLE_FORMAT) --flagfile=lint/verible_format.flags --verify $$f >/dev/null 2>&1; \
+	  then echo "lint: format differs: $$f"; fail=1; fi; \
+	done; exit $$fail
+
+# ---------------------------------------------------------------------------------------------
+# elab: Yosys reads the whole design per configuration and checks it structurally
+# ---------------------------------------------------------------------------------------------
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for c in $(CFGS); do \
+	  top=$$( [ $$c = edge ] && echo $(TOP_edge) || echo $(TOP_lab) ); \
+	  echo "elab: yosys read_slang $$top"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$c.log -c syn/elab.tcl -- $(RTL_F) $$top \
+	    || { echo "elab: FAILED $$top, see $(BUILD)/elab/$$c.log"; exit 1; }; \
+	done
+
+# ---------------------------------------------------------------------------------------------
+# test: every registered testbench, each shipped configuration it lists, each run it lists
+# ---------------------------------------------------------------------------------------------
+TB_NAMES :=
+include $(sort $(wildcard dv/tb/*/tb.mk))
+
+SEL_TBS := $(if $(TB),$(filter $(TB),$(TB_NAMES)),$(TB_NAMES))
+ifneq ($(TB),)
+ifeq ($(SEL_TBS),)
+$(error no testbench named '$(TB)'; registered: $(TB_NAMES))
+endif
+endif
+
+VFLAGS_TEST := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 --build-jobs 2 \
+  -CFLAGS -O1 lint/verilator.vlt
+
+# $(1) testbench, $(2) configuration
+define tb_build_rule
+$(BUILD)/test/$(1)_$(2)/V$($(1)_TOP): $$(shell find rtl dv -type f -name '*.sv' -o -name '*.f' -o -name '*.svh')
+	@mkdir -p $(BUILD)/test/$(1)_$(2)
+	@echo "build: $(1) [$(2)]"
+	@$(VERILATOR) $(VFLAGS_TEST) $($(1)_VFLAGS) +define+ITA_CFG=$(CFG_$(2)) \
+	  -Mdir $(BUILD)/test/$(1)_$(2)/obj $($(1)_FILES) --top-module $($(1)_TOP) \
+	  -o ../V$($(1)_TOP) > $(BUILD)/test/$(1)_$(2)/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/test/$(1)_$(2)/build.log; exit 1; }
+endef
+
+# $(1) testbench, $(2) configuration, $(3) run name; plusargs in $(1)_ARGS_$(3)
+define tb_run_rule
+$(BUILD)/test/$(1)_$(2)/$(3).result: $(BUILD)/test/$(1)_$(2)/V$($(1)_TOP)
+	@dv/run_test.sh $(BUILD)/test/$(1)_$(2) V$($(1)_TOP) $(3) "$(1)/$(2)/$(3)" \
+	  $($(1)_ARGS_$(3)) $($(1)_ARGS_$(3)_$(2))
+TEST_RESULTS += $(BUILD)/test/$(1)_$(2)/$(3).result
+endef
+
+TEST_RESULTS :=
+$(foreach t,$(SEL_TBS),$(foreach c,$(filter $(CFG),$($(t)_CFGS)), \
+  $(eval $(call tb_build_rule,$(t),$(c))) \
+  $(foreach r,$($(t)_RUNS),$(eval $(call tb_run_rule,$(t),$(c),$(r))))))
+
+test:
+	@rm -f $(TEST_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-run || true
+	@dv/summarize.sh $(TEST_RESULTS)
+
+.PHONY: test-run
+test-run: $(TEST_RESULTS)
+
+# ---------------------------------------------------------------------------------------------
+# corpus: the scapy-built directed cases in tests/cases/
+# ---------------------------------------------------------------------------------------------
+corpus:
+	$(PYTHON) -m pip install --quiet -r dv/corpus/requirements.txt
+	$(PYTHON) dv/corpus/gen_corpus.py --out tests/cases
+
+# The committed corpus must equal what its generator writes now.
+corpus-check:
+	@rm -rf $(BUILD)/corpus && mkdir -p $(BUILD)/corpus
+	$(PYTHON) dv/corpus/gen_corpus.py --out $(BUILD)/corpus
+	diff -r $(BUILD)/corpus tests/cases
+	@echo "corpus-check: tests/cases matches its generator"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,49 @@
+// ita_ram_1p: synchronous one-port RAM, technology wrapper.
+//
+// Function: D words of W bits, one access per cycle: write when i_ce & i_we, read when
+// i_ce & !i_we. Contents are not reset (the owning unit clears them by a sweep).
+// Latency: o_rdata holds the word read one cycle after the read; it keeps its value until the
+// next read (a write does not change o_rdata).
+// Synthesis: arrays above 4,096 bits map to the platform's one-port macros (syn/, the RAM map);
+// smaller ones are flops. This body is the simulation model and the flop implementation.
+module ita_ram_1p #(
+    parameter int unsigned W  = 32,
+    parameter int unsigned D  = 256,
+    parameter int unsigned AW = (D > 1) ? $clog2(D) : 1
+) (
+    input  logic          i_clk,
+    // Access port
+    input  logic          i_ce,
+    input  logic          i_we,
+    input  logic [AW-1:0] i_addr,
+    input  logic [ W-1:0] i_wdata,
+    output logic [ W-1:0] o_rdata
+);
+
+  if (W < 1 || D < 2) begin : g_param_error
+    $error("ita_ram_1p: W must be at least 1 and D at least 2");
+  end
+
+  logic [W-1:0] mem_r[D];
+  logic [W-1:0] rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_ce && i_we) begin
+      mem_r[i_addr] <= i_wdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ce && !i_we) begin
+      rdata_r <= mem_r[i_addr];
+    end
+  end
+
+  assign o_rdata = rdata_r;
+
+  // An access outside the array is a defect of the owning unit.
+  a_addr_range :
+  assert property (@(posedge i_clk) i_ce |-> (32'(i_addr) < D))
+  else $error("ita_ram_1p: address %0d out of range %0d", i_addr, D);
+
+endmodule : ita_ram_1p

@@ -1,0 +1,54 @@
+// ita_ram_2c: dual-clock one-read one-write RAM, technology wrapper.
+//
+// Function: D words of W bits, written in the i_wclk domain and read in the i_rclk domain.
+// Contents are not reset. The owner guarantees that a word is not read while it is written
+// (a FIFO reads only entries whose write pointer has crossed).
+// Latency: o_rdata holds the word one i_rclk cycle after i_re, until the next read.
+// Synthesis: arrays above 4,096 bits map to the platform's two-clock register-file macros
+// (syn/, the RAM map); smaller ones are flops. This body is the simulation model.
+module ita_ram_2c #(
+    parameter int unsigned W  = 32,
+    parameter int unsigned D  = 256,
+    parameter int unsigned AW = (D > 1) ? $clog2(D) : 1
+) (
+    // Write port (write clock)
+    input  logic          i_wclk,
+    input  logic          i_we,
+    input  logic [AW-1:0] i_waddr,
+    input  logic [ W-1:0] i_wdata,
+    // Read port (read clock)
+    input  logic          i_rclk,
+    input  logic          i_re,
+    input  logic [AW-1:0] i_raddr,
+    output logic [ W-1:0] o_rdata
+);
+
+  if (W < 1 || D < 2) begin : g_param_error
+    $error("ita_ram_2c: W must be at least 1 and D at least 2");
+  end
+
+  logic [W-1:0] mem_r[D];
+  logic [W-1:0] rdata_r;
+
+  always_ff @(posedge i_wclk) begin
+    if (i_we) begin
+      mem_r[i_waddr] <= i_wdata;
+    end
+  end
+
+  always_ff @(posedge i_rclk) begin
+    if (i_re) begin
+      rdata_r <= mem_r[i_raddr];
+    end
+  end
+
+  assign o_rdata = rdata_r;
+
+  a_waddr_range :
+  assert property (@(posedge i_wclk) i_we |-> (32'(i_waddr) < D))
+  else $error("ita_ram_2c: write address %0d out of range %0d", i_waddr, D);
+  a_raddr_range :
+  assert property (@(posedge i_rclk) i_re |-> (32'(i_raddr) < D))
+  else $error("ita_ram_2c: read address %0d out of range %0d", i_raddr, D);
+
+endmodule : ita_ram_2c

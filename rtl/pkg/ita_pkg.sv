@@ -1,0 +1,459 @@
+// ita_pkg: types and encodings of every interface between the units of Itasca-ESW.
+//
+// Types are sized by the MAX_* limits of ita_cfg_pkg so that one definition serves every
+// configuration; the wide data word of the core bus is not part of these types and is
+// carried beside them as logic [CFG.CORE_W-1:0]. The meaning of every field is given in the
+// specification, chapter "Interfaces between units"; the comments here are a summary.
+package ita_pkg;
+
+  import ita_cfg_pkg::*;
+
+  // -----------------------------------------------------------------------------------------
+  // Common scalar types
+  // -----------------------------------------------------------------------------------------
+  typedef logic [PORT_W-1:0] port_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
+  typedef logic [QID_W-1:0] qid_t;
+  typedef logic [CELL_W-1:0] cell_ptr_t;
+  typedef logic [PD_W-1:0] pd_ptr_t;
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [VID_W-1:0] vid_t;
+  typedef logic [NHOP_W-1:0] nhop_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [TS_W-1:0] ts_t;
+  typedef logic [TRACE_ID_W-1:0] trace_id_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [BYTE_W-1:0] byte_idx_t;
+  typedef logic [7:0] hdr_off_t;  // byte offset of a header within the 256-byte parse window
+  typedef logic [47:0] mac_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Drop reasons: every discarded frame carries exactly one, and is counted once
+  // -----------------------------------------------------------------------------------------
+  typedef enum logic [5:0] {
+    DROP_NONE          = 6'd0,
+    DROP_ING_OVERFLOW  = 6'd1,   // ingress packet FIFO full in the middle of a frame
+    DROP_RUNT          = 6'd2,   // frame shorter than 60 bytes
+    DROP_OVERSIZE      = 6'd3,   // frame longer than the port maximum, truncated
+    DROP_MAC_ERROR     = 6'd4,   // tuser error on the last ingress beat
+    DROP_RX_DISABLED   = 6'd5,   // receive disabled on the port
+    DROP_MALFORMED     = 6'd6,   // parser malformed mark
+    DROP_UNKNOWN_VLAN  = 6'd7,   // VLAN not in the VLAN table or not valid
+    DROP_VLAN_FILTER   = 6'd8,   // ingress port not a member of the VLAN
+    DROP_SAME_PORT     = 6'd9,   // destination equals the ingress port
+    DROP_DISCARD_ENTRY = 6'd10,  // MAC entry with the discard action
+    DROP_NO_ROUTE      = 6'd11,  // routed frame without a matching prefix
+    DROP_TTL_EXPIRED   = 6'd12,  // TTL or hop limit expired and not trapped
+    DROP_ADMISSION     = 6'd13,  // dynamic threshold of the destination queue
+    DROP_BUF_EXHAUSTED = 6'd14,  // no free cell in the middle of a frame
+    DROP_NO_DESCRIPTOR = 6'd15,  // no free packet descriptor
+    DROP_EMPTY_GROUP   = 6'd16,  // flood or multicast group without members
+    DROP_REPLICATION   = 6'd17,  // needs replication, replicator not in this release
+    DROP_ROUTING       = 6'd18,  // routed frame, prefix engine not in this release
+    DROP_TX_DISABLED   = 6'd19,  // transmit disabled on the egress port
+    DROP_INJECT_HEADER = 6'd20,  // invalid CPU inject header
+    DROP_SRC_DISCARD   = 6'd21   // source MAC entry with the discard action
+  } drop_reason_e;
+  localparam int unsigned NUM_DROP_REASONS = 32;  // counter slots reserved for drop reasons
+
+  // -----------------------------------------------------------------------------------------
+  // Trap and copy reasons: the frame (or a copy of it) goes to the CPU port
+  // -----------------------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    TRAP_NONE            = 4'd0,
+    TRAP_RESERVED_MC     = 4'd1,  // destination 01-80-C2-00-00-00 to -0F
+    TRAP_EM_ENTRY        = 4'd2,  // MAC entry with the trap action
+    TRAP_TTL_EXPIRED     = 4'd3,  // routed frame with TTL or hop limit at or below 1
+    TRAP_ROUTE           = 4'd4,  // route with the trap action
+    TRAP_ROUTER_MAC      = 4'd5,  // frame to the router MAC that cannot be routed in hardware
+    TRAP_COPY            = 4'd6,  // copy-to-CPU of a forwarded frame
+    TRAP_INJECT_DIRECTED = 4'd7   // directed inject frame sent to the CPU port itself
+  } trap_reason_e;
+
+  // -----------------------------------------------------------------------------------------
+  // CPU inject header (16 bytes in front of an injected frame, byte 0 first on the wire)
+  //   byte 0      : mode (inject_mode_e)
+  //   byte 1      : flags, bit 0 = trace
+  //   byte 2      : port (pipeline mode: ingress port; directed mode: egress port)
+  //   byte 3      : queue (directed mode)
+  //   bytes 4-5   : trace id, most significant byte first
+  //   bytes 6-15  : reserved, zero
+  // -----------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    INJ_NONE     = 2'd0,  // frame from a MAC port
+    INJ_PIPELINE = 2'd1,  // through the pipeline as if received on the given port
+    INJ_DIRECTED = 2'd2   // straight to the given egress port and queue, no lookups
+  } inject_mode_e;
+  localparam int unsigned INJECT_HDR_B = 16;
+
+  // CPU trap header (16 bytes in front of a trapped frame, byte 0 first on the wire)
+  //   byte 0      : trap reason (trap_reason_e), or 0 for a frame of a directed queue
+  //   byte 1      : ingress port
+  //   bytes 2-3   : original length, most significant byte first
+  //   bytes 4-5   : trace id
+  //   bytes 6-7   : drop reason of the frame, where a drop was overridden by a trap
+  //   bytes 8-11  : ingress timestamp (core cycles)
+  //   bytes 12-15 : reserved, zero
+  localparam int unsigned TRAP_HDR_B = 16;
+
+  // -----------------------------------------------------------------------------------------
+  // Core bus (ING -> PRS -> BM): the word is carried beside this control record
+  // -----------------------------------------------------------------------------------------
+  // Metadata of a frame, valid with its start mark.
+  typedef struct packed {
+    port_t        src_port;   // ingress port; the CPU port for an injected frame
+    len_t         len;        // frame length in bytes (after inject header removal)
+    inject_mode_e inj_mode;   // how an injected frame is handled
+    port_t        inj_port;   // pipeline: ingress port it acts as; directed: egress port
+    queue_t       inj_queue;  // directed: egress queue
+    logic         trace;      // frame is traced (inject flag)
+    trace_id_t    trace_id;
+    ts_t          ts;         // ingress timestamp (core cycles, at the packer)
+  } sop_meta_t;
+
+  // Control of one core word. At most one start and one end per word: a frame is at least
+  // 60 bytes, so a start and an end in one word belong either to the same frame (end at or
+  // after the start) or to two frames (end before the start: a shared word).
+  typedef struct packed {
+    logic      sop;        // a frame starts in this word
+    lane_t     sop_lane;   // ... at this 8-byte lane
+    logic      eop;        // a frame ends in this word
+    byte_idx_t eop_byte;   // ... with this byte as its last
+    logic      err;        // the frame that ends here is in error (MAC error or truncated)
+    logic      err_trunc;  // ... and the error is truncation (oversize), else MAC error
+    sop_meta_t meta;       // metadata of the frame that starts here
+  } core_ctl_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Parse result (PRS -> EM, LPM, RSV; parts carried into the descriptor)
+  // -----------------------------------------------------------------------------------------
+  // Presence vector bit positions.
+  typedef enum int unsigned {
+    HDR_ETH = 0,
+    HDR_VLAN0 = 1,  // outer tag (TPID 0x8100 or 0x88A8)
+    HDR_VLAN1 = 2,  // inner tag (TPID 0x8100)
+    HDR_MPLS0 = 3,
+    HDR_MPLS1 = 4,
+    HDR_IPV4 = 5,
+    HDR_IPV6 = 6,
+    HDR_EXT0 = 7,  // first IPv6 extension header
+    HDR_EXT1 = 8,  // second IPv6 extension header
+    HDR_TCP = 9,
+    HDR_UDP = 10,
+    HDR_PAYLOAD = 11  // payload offset valid
+  } hdr_bit_e;
+  localparam int unsigned NUM_HDR = 12;
+  typedef logic [NUM_HDR-1:0] hdr_vec_t;
+
+  // Malformed causes (first cause found, in header order).
+  typedef enum logic [2:0] {
+    MAL_NONE      = 3'd0,
+    MAL_VERSION   = 3'd1,  // IP version field does not match the EtherType
+    MAL_IHL       = 3'd2,  // IPv4 IHL below 5
+    MAL_LENGTH    = 3'd3,  // IP total or payload length inconsistent with the frame
+    MAL_TRUNCATED = 3'd4,  // frame ends inside a header
+    MAL_CHECKSUM  = 3'd5   // IPv4 header checksum wrong
+  } malformed_e;
+
+  // Header offsets from frame byte 0; valid where the presence bit is set.
+  typedef struct packed {
+    hdr_off_t vlan0;
+    hdr_off_t vlan1;
+    hdr_off_t mpls0;
+    hdr_off_t mpls1;
+    hdr_off_t l3;       // IPv4 or IPv6
+    hdr_off_t ext0;
+    hdr_off_t ext1;
+    hdr_off_t l4;       // TCP or UDP
+    hdr_off_t payload;
+  } hdr_offsets_t;
+
+  typedef struct packed {
+    sop_meta_t    meta;        // the frame's metadata, passed through
+    hdr_vec_t     present;
+    hdr_offsets_t off;
+    logic         parse_stop;  // parse stopped: third extension header or past the window
+    mac_t         mac_da;
+    mac_t         mac_sa;
+    logic [15:0]  ethertype;   // EtherType after the tags (and of the MPLS-free stack)
+    logic [15:0]  vlan0_tci;
+    logic [15:0]  vlan1_tci;
+    logic [31:0]  mpls0;       // label stack entry: label, TC, S, TTL
+    logic [31:0]  mpls1;
+    logic [127:0] ip_src;      // IPv4 address in bits 31:0, upper bits zero
+    logic [127:0] ip_dst;
+    logic [7:0]   ip_proto;    // IPv4 protocol, or IPv6 next header after the extensions
+    logic [7:0]   ttl;         // TTL or hop limit
+    logic [5:0]   dscp;
+    logic [1:0]   ecn;
+    logic [15:0]  l4_sport;
+    logic [15:0]  l4_dport;
+    logic [7:0]   tcp_flags;   // CWR ECE URG ACK PSH RST SYN FIN
+    logic         malformed;
+    malformed_e   mal_cause;
+    logic         fragmented;  // IPv4 MF or offset, or an IPv6 fragment header
+  } parse_result_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Exact-match lookup (EM)
+  // -----------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    EMD_PORT    = 2'd0,  // unicast to a port
+    EMD_GROUP   = 2'd1,  // multicast group
+    EMD_DISCARD = 2'd2,  // drop the frame
+    EMD_TRAP    = 2'd3   // send the frame to the CPU port
+  } em_dest_kind_e;
+
+  typedef struct packed {
+    em_dest_kind_e kind;
+    logic [GROUP_W-1:0] index;  // port id (low bits) or group index
+  } em_dest_t;
+
+  typedef struct packed {
+    vid_t vid;
+    mac_t mac;
+  } em_key_t;
+
+  // Table entry, as stored in a bucket way or a CAM slot and as read by table access.
+  typedef struct packed {
+    logic     valid;
+    logic     is_static;  // never aged, never moved by learning
+    em_key_t  key;
+    em_dest_t dest;
+  } em_entry_t;
+
+  typedef struct packed {
+    logic        hit;
+    em_dest_t    dest;
+    logic        is_static;
+    logic [1:0]  where;      // 0: hash 0 bucket, 1: hash 1 bucket, 2: CAM
+    logic [15:0] loc;        // way and bucket, or CAM slot, of the hit
+  } em_result_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Prefix lookup (LPM)
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic        vld;
+    logic        is_v6;
+    logic [63:0] addr;   // IPv4 address in bits 63:32, IPv6 upper 64 bits
+  } lpm_key_t;
+
+  typedef struct packed {
+    logic  hit;
+    nhop_t nhop;
+  } lpm_result_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Packet descriptor (RSV -> BM -> QM or MCR)
+  // -----------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ACT_FORWARD = 2'd0,  // unicast to dst_port / dst_queue
+    ACT_GROUP   = 2'd1,  // replicate to group (flood, multicast)
+    ACT_DROP    = 2'd2   // discard, drop_reason says why
+  } action_e;
+
+  // Rewrite instruction for the editor.
+  typedef enum logic [1:0] {
+    VOP_NONE    = 2'd0,
+    VOP_PUSH    = 2'd1,
+    VOP_POP     = 2'd2,
+    VOP_REWRITE = 2'd3
+  } vlan_op_e;
+
+  typedef struct packed {
+    logic       routed;    // MAC rewrite from next hop, TTL decrement, checksum update
+    nhop_t      nhop;      // next hop (rewrite half read by the editor)
+    vlan_op_e   vlan_op;
+    vid_t       vlan_vid;  // VID for push or rewrite
+    logic [2:0] vlan_pcp;
+    logic       trap_hdr;  // insert the trap header (frame to the CPU port)
+  } rewrite_t;
+
+  typedef struct packed {
+    action_e      action;
+    port_t        dst_port;
+    queue_t       dst_queue;
+    group_t       group;
+    logic         copy_cpu;     // also a copy to the CPU port (trap_reason says why)
+    logic         mirror;       // also a copy to the mirror port
+    drop_reason_e drop_reason;
+    trap_reason_e trap_reason;
+    rewrite_t     rw;
+    vid_t         vid;          // ingress VLAN
+    logic [2:0]   tc;           // traffic class
+    hdr_vec_t     present;      // for the editor
+    hdr_offsets_t off;          // for the editor
+    port_t        src_port;
+    len_t         len;
+    logic         trace;
+    trace_id_t    trace_id;
+    ts_t          ts;           // ingress timestamp
+  } pkt_desc_t;
+
+  // Descriptor slots at the buffer manager: the parser holds this many credits and issues a
+  // parse result only with one, so the fixed-latency lookup path never overflows BM.
+  localparam int unsigned DESC_CREDITS = 32;
+
+  // -----------------------------------------------------------------------------------------
+  // Enqueue, queue status, dequeue (BM/MCR -> QM -> SCH -> QM -> PED)
+  // -----------------------------------------------------------------------------------------
+  // What the queue manager stores per packet and hands to the dispatcher at dequeue.
+  typedef struct packed {
+    cell_ptr_t         head;         // first cell
+    logic [CELL_W-1:0] ncells;       // cells in the frame
+    len_t              len;
+    logic              mcast;        // cells shared by reference (not freed on read)
+    rewrite_t          rw;
+    hdr_vec_t          present;
+    hdr_offsets_t      off;
+    port_t             src_port;
+    trap_reason_e      trap_reason;
+    drop_reason_e      drop_reason;
+    logic              trace;
+    trace_id_t         trace_id;
+    ts_t               ts_in;        // ingress timestamp
+    ts_t               ts_enq;       // enqueue timestamp (written by QM)
+  } qm_pkt_t;
+
+  typedef struct packed {
+    logic    vld;
+    port_t   port;
+    queue_t  queue;
+    qm_pkt_t pkt;
+  } enq_req_t;
+
+  typedef struct packed {
+    logic   vld;
+    port_t  port;
+    queue_t queue;
+  } deq_req_t;
+
+  typedef struct packed {
+    logic    vld;
+    port_t   port;
+    queue_t  queue;
+    qm_pkt_t pkt;
+  } deq_rsp_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Cell read (PED -> BM -> PED)
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic       vld;
+    port_t      port;      // requesting egress context, returned with the data
+    cell_ptr_t  cell_ptr;
+    logic [1:0] word;      // word within the cell (0 where one word is one cell)
+    logic       free;      // release the cell after this read (last word of a unicast cell)
+    logic       last;      // last cell of the frame
+  } cell_rd_req_t;
+
+  typedef struct packed {
+    logic      vld;
+    port_t     port;
+    cell_ptr_t next;  // next cell of the frame (link entry of the cell read)
+    logic      last;
+  } cell_rd_rsp_t;  // data word beside it: logic [CFG.CORE_W-1:0]
+
+  // -----------------------------------------------------------------------------------------
+  // Table-access bus (CTL -> every unit -> CTL)
+  // One access is outstanding at a time. The request is a one-cycle pulse; the unit that owns
+  // the table id captures it, serves it in an idle slot (or claims one after a bounded wait)
+  // and answers with a one-cycle response carrying the request's tag. CTL ignores a response
+  // whose tag is not the one it waits for (an access that timed out).
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned TA_DATA_W = 128;
+  localparam int unsigned TA_INDEX_W = 20;
+
+  typedef enum logic [7:0] {
+    TBL_NONE         = 8'h00,
+    TBL_ING_PORT     = 8'h01,  // ingress port status and FIFO levels
+    TBL_EM_BUCKET0   = 8'h10,  // hash 0 buckets: index = {bucket, way}
+    TBL_EM_BUCKET1   = 8'h11,  // hash 1 buckets: index = {bucket, way}
+    TBL_EM_CAM       = 8'h12,  // overflow CAM slots
+    TBL_LPM_NODE     = 8'h20,  // trie nodes: index = {level, node}
+    TBL_LPM_ROOT     = 8'h21,  // per-family roots
+    TBL_RSV_VLAN     = 8'h30,  // VLAN table
+    TBL_RSV_PORT     = 8'h31,  // port configuration
+    TBL_RSV_PCP_MAP  = 8'h32,  // PCP to traffic class
+    TBL_RSV_DSCP_MAP = 8'h33,  // DSCP to traffic class
+    TBL_RSV_NHOP     = 8'h34,  // next hop, forwarding half
+    TBL_RSV_GROUP    = 8'h35,  // multicast groups
+    TBL_MCR_LIST     = 8'h40,  // replication lists
+    TBL_BM_CELL      = 8'h50,  // buffer cells: index = {cell, 128-bit quarter}
+    TBL_BM_LINK      = 8'h51,  // cell link entries
+    TBL_BM_STATUS    = 8'h52,  // free counts per bank
+    TBL_QM_QUEUE     = 8'h60,  // queue pointers and depths: index = global queue id
+    TBL_QM_PD        = 8'h61,  // packet descriptors
+    TBL_SCH_QUEUE    = 8'h70,  // queue scheduling configuration
+    TBL_SCH_PORT     = 8'h71,  // port scheduling configuration
+    TBL_PED_NHOP     = 8'h80,  // next hop, rewrite half
+    TBL_OBS_PORT_CNT = 8'h90,  // port counters: index = {direction, port}
+    TBL_OBS_Q_CNT    = 8'h91,  // queue counters: index = {kind, global queue id}
+    TBL_OBS_DROP_CNT = 8'h92   // drop-reason counters: index = reason
+  } table_id_e;
+
+  typedef struct packed {
+    logic                  vld;       // one-cycle pulse
+    logic [3:0]            tag;
+    logic                  wr;        // 1 = write, 0 = read
+    logic                  clr;       // read and clear (counters)
+    table_id_e             table_id;
+    logic [TA_INDEX_W-1:0] index;
+    logic [TA_DATA_W-1:0]  wdata;
+  } ta_req_t;
+
+  typedef struct packed {
+    logic                 vld;    // one-cycle pulse
+    logic [3:0]           tag;
+    logic                 err;    // index out of range or table not writable
+    logic [TA_DATA_W-1:0] rdata;
+  } ta_rsp_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Event bus (every unit -> OBS): one event per cycle per counter class
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic       vld;
+    logic [7:0] idx;    // counter index within the class (port, global queue id, reason)
+    len_t       bytes;
+  } cnt_evt_t;
+
+  typedef struct packed {
+    cnt_evt_t rx;         // frame accepted from a MAC or the inject port (ING)
+    cnt_evt_t tx;         // frame sent to a MAC or the trap port (PED)
+    cnt_evt_t enq;        // frame enqueued (QM), idx = global queue id
+    cnt_evt_t deq;        // frame dequeued (QM), idx = global queue id
+    cnt_evt_t qdrop;      // frame dropped for a queue (BM admission), idx = global queue id
+    cnt_evt_t drop_ing;   // ingress drop (ING), idx = drop reason
+    cnt_evt_t drop_core;  // pipeline drop (BM and PED), idx = drop reason
+  } evt_bus_t;
+
+  // Counter classes, as they index the counter tables.
+  typedef enum logic [1:0] {
+    PCNT_RX = 2'd0,
+    PCNT_TX = 2'd1
+  } port_cnt_dir_e;
+
+  typedef enum logic [1:0] {
+    QCNT_ENQ  = 2'd0,
+    QCNT_DEQ  = 2'd1,
+    QCNT_DROP = 2'd2
+  } queue_cnt_kind_e;
+
+  // -----------------------------------------------------------------------------------------
+  // Interrupt events: one-cycle pulses from the units into the control unit's status bits
+  // -----------------------------------------------------------------------------------------
+  typedef enum int unsigned {
+    IRQ_ING_DROP      = 0,  // any ingress drop
+    IRQ_PRS_MALFORMED = 1,  // parser marked a frame malformed
+    IRQ_BM_EXHAUSTED  = 2,  // buffer exhausted in the middle of a frame
+    IRQ_BM_NO_PD      = 3,  // no free packet descriptor
+    IRQ_TA_TIMEOUT    = 4,  // table access timed out
+    IRQ_INIT_DONE     = 5,  // hardware init sweep finished
+    IRQ_PED_UNDERRUN  = 6,  // egress underrun (never expected)
+    IRQ_RSV_TRAP      = 7   // a frame was trapped to the CPU port
+  } irq_bit_e;
+  localparam int unsigned NUM_IRQ_EVT = 32;
+
+endpackage : ita_pkg

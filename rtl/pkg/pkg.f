@@ -1,0 +1,2 @@
+ita_cfg_pkg.sv
+ita_pkg.sv

@@ -1,0 +1,3 @@
+ita_esw.sv
+ita_esw_edge.sv
+ita_esw_lab.sv
