@@ -24,22 +24,43 @@ module ita_ram_1p #(
     $error("ita_ram_1p: W must be at least 1 and D at least 2");
   end
 
-  logic [W-1:0] mem_r[D];
-  logic [W-1:0] rdata_r;
+`ifdef ITA_ASAP7
+  // Synthesis for the ASAP7 flow: arrays above 4,096 bits become macro tiles.
+  localparam bit USE_MACRO = (W * D > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge i_clk) begin
-    if (i_ce && i_we) begin
-      mem_r[i_addr] <= i_wdata;
+  if (USE_MACRO) begin : g_macro
+    ita_ram_1p_asap7 #(
+        .W(W),
+        .D(D)
+    ) u_tiles (
+        .i_clk  (i_clk),
+        .i_ce   (i_ce),
+        .i_we   (i_we),
+        .i_addr (i_addr),
+        .i_wdata(i_wdata),
+        .o_rdata(o_rdata)
+    );
+  end else begin : g_flops
+    logic [W-1:0] mem_r[D];
+    logic [W-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_ce && i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (i_ce && !i_we) begin
-      rdata_r <= mem_r[i_addr];
+    always_ff @(posedge i_clk) begin
+      if (i_ce && !i_we) begin
+        rdata_r <= mem_r[i_addr];
+      end
     end
-  end
 
-  assign o_rdata = rdata_r;
+    assign o_rdata = rdata_r;
+  end
 
   // An access outside the array is a defect of the owning unit.
   a_addr_range :

@@ -27,22 +27,45 @@ module ita_ram_2c #(
     $error("ita_ram_2c: W must be at least 1 and D at least 2");
   end
 
-  logic [W-1:0] mem_r[D];
-  logic [W-1:0] rdata_r;
+`ifdef ITA_ASAP7
+  // Synthesis for the ASAP7 flow: arrays above 4,096 bits become macro tiles.
+  localparam bit USE_MACRO = (W * D > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge i_wclk) begin
-    if (i_we) begin
-      mem_r[i_waddr] <= i_wdata;
+  if (USE_MACRO) begin : g_macro
+    ita_ram_rf_asap7 #(
+        .W(W),
+        .D(D)
+    ) u_tiles (
+        .i_wclk (i_wclk),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata),
+        .i_rclk (i_rclk),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata)
+    );
+  end else begin : g_flops
+    logic [W-1:0] mem_r[D];
+    logic [W-1:0] rdata_r;
+
+    always_ff @(posedge i_wclk) begin
+      if (i_we) begin
+        mem_r[i_waddr] <= i_wdata;
+      end
     end
-  end
 
-  always_ff @(posedge i_rclk) begin
-    if (i_re) begin
-      rdata_r <= mem_r[i_raddr];
+    always_ff @(posedge i_rclk) begin
+      if (i_re) begin
+        rdata_r <= mem_r[i_raddr];
+      end
     end
-  end
 
-  assign o_rdata = rdata_r;
+    assign o_rdata = rdata_r;
+  end
 
   a_waddr_range :
   assert property (@(posedge i_wclk) i_we |-> (32'(i_waddr) < D))

@@ -1,0 +1,28 @@
+Itasca-ESW specification
+========================
+
+Itasca-ESW is an eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline in
+SystemVerilog. This specification describes the block as built: what is in the RTL of this
+repository and how it was checked. Where a chapter describes a feature that is not built yet,
+it says so.
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   ing
+   prs
+   em
+   rsv
+   bm
+   qm
+   sch
+   ped
+   ctl
+   obs
+   registers
+   integration
+   verification
+   testplan_front
+   testplan_top
