@@ -29,7 +29,8 @@ CFG_lab := ita_cfg_pkg::CFG_LAB
 RTL_F := rtl/ita_esw.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab corpus corpus-check clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab corpus corpus-check clean \
+  synth synth-lab pnr
 all: lint test elab
 
 # ---------------------------------------------------------------------------------------------
@@ -131,6 +132,23 @@ corpus-check:
 	$(PYTHON) dv/corpus/gen_corpus.py --out $(BUILD)/corpus
 	diff -r $(BUILD)/corpus tests/cases
 	@echo "corpus-check: tests/cases matches its generator"
+
+# ---------------------------------------------------------------------------------------------
+# synth / pnr: the OpenROAD flow on ASAP7 (outside the per-landing CI)
+# ---------------------------------------------------------------------------------------------
+FLOW_HOME ?= /opt/orfs/flow
+FLOW = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS) \
+  FLOW_VARIANT=ita WORK_HOME=$(abspath $(BUILD))/flow/$(1) DESIGN_CONFIG=$(abspath syn/$(1)/config.mk)
+
+synth:
+	$(call FLOW,edge) synth
+
+synth-lab:
+	$(call FLOW,lab) synth
+
+pnr:
+	$(call FLOW,lab) route
+	syn/check_pnr.sh $(BUILD)/flow/lab
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,99 @@
+Integration
+===========
+
+This chapter is for the SoC integrator: the top-level ports, clocks and resets, the file
+lists, the RAM map and the synthesis settings.
+
+Top levels
+----------
+
+``ita_esw`` is the parameterized top (parameter ``CFG`` of type ``ita_cfg_pkg::cfg_t`` and
+``AXI_ADDR_W``, 16). ``ita_esw_edge`` and ``ita_esw_lab`` elaborate it with the two shipped
+configurations and have the same ports with the port count fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - domain
+     - meaning
+   * - ``i_core_clk``, ``i_core_rst_n``
+     - core
+     - core clock (625 MHz) and its active-low reset
+   * - ``i_ctrl_clk``, ``i_ctrl_rst_n``
+     - ctrl
+     - control clock (200 MHz) and reset
+   * - ``i_rx_clk[p]``, ``i_rx_rst_n[p]``, ``i_tx_clk[p]``, ``i_tx_rst_n[p]``
+     - rx[p], tx[p]
+     - MAC clocks (390.625 MHz) and resets, one pair per port
+   * - ``i_rx_tvalid/tdata/tkeep/tlast/tuser[p]``
+     - rx[p]
+     - ingress AXI4-Stream, 64 bit, no tready; tuser on the last beat marks a MAC error;
+       byte 0 of a frame in ``tdata[7:0]`` of its first beat; tkeep contiguous from bit 0,
+       partial only on the last beat; frames exclude the FCS
+   * - ``o_tx_tvalid/tdata/tkeep/tlast/tuser[p]``, ``i_tx_tready[p]``
+     - tx[p]
+     - egress AXI4-Stream; tuser on the last beat asks the MAC to abort the frame
+   * - ``i_tx_pause[p]``
+     - any
+     - level, 1 = start no new frame on the port (synchronized inside)
+   * - ``i_inj_*``, ``o_inj_tready``
+     - ctrl
+     - CPU inject AXI4-Stream slave; every frame starts with the 16-byte inject header
+   * - ``o_trap_*``, ``i_trap_tready``
+     - ctrl
+     - CPU trap AXI4-Stream master; every frame starts with the 16-byte trap header
+   * - ``i_axi_*``, ``o_axi_*``
+     - ctrl
+     - AXI4-Lite slave, 32-bit data (:doc:`registers`)
+   * - ``o_irq``
+     - ctrl
+     - level interrupt, active high
+
+The inject and trap header layouts are given in ``rtl/pkg/ita_pkg.sv`` and in
+:doc:`interfaces`.
+
+Resets
+------
+
+Each domain's reset input is synchronized inside by ``ita_reset_sync`` (asynchronous
+assertion, release after two clock edges). The resets may be asserted and released in any
+order and at any time; traffic may run. Software waits for the init-done status bit before it
+programs tables; frames that arrive before it are dropped and counted.
+
+File lists
+----------
+
+``rtl/ita_esw.f`` lists the whole design for tools that read ``-F`` file lists (paths relative
+to each list file): Verilator, slang and Yosys's ``read_slang``. ``syn/flist.sh`` expands it
+to absolute paths for the OpenROAD flow.
+
+RAMs
+----
+
+Every memory is an instance of ``ita_ram_1p`` (one port), ``ita_ram_1r1w`` (one read, one
+write, one clock) or ``ita_ram_2c`` (one read, one write, two clocks). Their bodies are the
+simulation models and the flop implementation. With the define ``ITA_ASAP7`` (set by the
+flow settings in ``syn/``), an array above 4,096 bits is built from tiles of the ASAP7
+platform's macros instead:
+
+* ``ita_ram_1p`` uses ``fakeram7_256x256`` (or ``64x256`` for 64 words or fewer) above 64
+  bits of width, ``fakeram7_2048x39`` for 2,048 words or more, else ``fakeram7_256x32`` or
+  ``fakeram7_128x64``;
+* ``ita_ram_1r1w`` and ``ita_ram_2c`` use the register-file macros ``fakeregfile_32x46``,
+  ``64x64`` or ``128x64`` with separate read and write clocks (tied together for
+  ``ita_ram_1r1w``) and the write mask held at all ones.
+
+The platform has no behavioural models of its macros; ``syn/ram/models/`` holds models
+written for this project, used only for gate-level simulation. A read of the word written on
+the same edge returns the old word in both the wrapper and the macro models.
+
+Synthesis and layout
+--------------------
+
+``syn/ita_esw.sdc`` defines the clocks (core 1,600 ps, ports 2,560 ps, control 5,000 ps) as
+asynchronous groups and puts an input or output delay of 20 percent of the period on every
+data port against its own clock. ``syn/edge/config.mk`` and ``syn/lab/config.mk`` are the
+OpenROAD-flow settings (slang front end, ``-noabc``, the macros above, slow and fast corners).
+``make synth`` synthesizes the Edge-switch configuration; ``make pnr`` takes Lab-min through
+the whole flow. Neither runs in the per-landing CI; the README states which were run.

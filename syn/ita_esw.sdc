@@ -1,0 +1,44 @@
+# Timing constraints of Itasca-ESW for the ASAP7 flow (time unit: ps).
+# Clocks of the specification: core 625 MHz, MAC ports 390.625 MHz, control 200 MHz. The
+# domains are asynchronous to each other; every crossing is a common cell whose
+# synchronizer flops are the only paths between them, so the clock groups are exclusive.
+# Every data port has an input or output delay of 20 percent of its clock period against the
+# clock of its domain.
+
+set core_period 1600
+set port_period 2560
+set ctrl_period 5000
+set io_pct 0.2
+
+create_clock -name core_clk -period $core_period [get_ports i_core_clk]
+create_clock -name ctrl_clk -period $ctrl_period [get_ports i_ctrl_clk]
+
+set groups [list [get_clocks core_clk] [get_clocks ctrl_clk]]
+set nports [llength [get_ports {i_rx_clk[*]}]]
+for {set p 0} {$p < $nports} {incr p} {
+  create_clock -name rx_clk_$p -period $port_period [get_ports "i_rx_clk\[$p\]"]
+  create_clock -name tx_clk_$p -period $port_period [get_ports "i_tx_clk\[$p\]"]
+  lappend groups [get_clocks rx_clk_$p] [get_clocks tx_clk_$p]
+}
+set group_args {}
+foreach g $groups {
+  lappend group_args -group $g
+}
+set_clock_groups -asynchronous {*}$group_args
+
+# Port delays, each against its own domain.
+set_input_delay [expr $core_period * $io_pct] -clock core_clk [get_ports i_core_rst_n]
+set ctrl_in [get_ports {i_ctrl_rst_n i_inj_* i_trap_tready i_axi_*}]
+set_input_delay [expr $ctrl_period * $io_pct] -clock ctrl_clk $ctrl_in
+set ctrl_out [get_ports {o_inj_tready o_trap_* o_axi_* o_irq}]
+set_output_delay [expr $ctrl_period * $io_pct] -clock ctrl_clk $ctrl_out
+for {set p 0} {$p < $nports} {incr p} {
+  set rx_in [get_ports "i_rx_rst_n\[$p\] i_rx_tvalid\[$p\] i_rx_tdata\[$p\]* i_rx_tkeep\[$p\]*
+    i_rx_tlast\[$p\] i_rx_tuser\[$p\]"]
+  set_input_delay [expr $port_period * $io_pct] -clock rx_clk_$p $rx_in
+  set tx_in [get_ports "i_tx_rst_n\[$p\] i_tx_tready\[$p\] i_tx_pause\[$p\]"]
+  set_input_delay [expr $port_period * $io_pct] -clock tx_clk_$p $tx_in
+  set tx_out [get_ports "o_tx_tvalid\[$p\] o_tx_tdata\[$p\]* o_tx_tkeep\[$p\]* o_tx_tlast\[$p\]
+    o_tx_tuser\[$p\]"]
+  set_output_delay [expr $port_period * $io_pct] -clock tx_clk_$p $tx_out
+}
