@@ -5,7 +5,8 @@
 yosys -import
 set flist [lindex $argv 0]
 set top [lindex $argv 1]
-read_slang -F $flist --top $top
+# Concurrent assertions are for simulation; read_slang takes only simple clocked ones.
+read_slang --ignore-assertions -F $flist --top $top
 hierarchy -check -top $top
 proc
 # proc turns an incompletely assigned combinational signal into a latch cell.

@@ -85,7 +85,7 @@ package ita_cfg_pkg;
       MAX_FRAME_B: 9216,
       ING_ROWS: 512,
       ING_CPU_ROWS: 512,
-      PRS_REG_MASK: 32'h0000_03ff
+      PRS_REG_MASK: 32'h0000_01fd
   };
 
   // Lab-min: 4 ports, 128-bit core, 16 KiB buffer.
@@ -107,7 +107,7 @@ package ita_cfg_pkg;
       MAX_FRAME_B: 2048,
       ING_ROWS: 256,
       ING_CPU_ROWS: 256,
-      PRS_REG_MASK: 32'h0000_03ff
+      PRS_REG_MASK: 32'h0000_01fd
   };
 
   // -----------------------------------------------------------------------------------------

@@ -230,6 +230,10 @@ package ita_pkg;
     logic [15:0] loc;        // way and bucket, or CAM slot, of the hit
   } em_result_t;
 
+  // Cycles from a lookup presented to the exact-match engine to its results (both lookups of
+  // a packet together); the resolver aligns its pipeline to it.
+  localparam int unsigned EM_LATENCY = 4;
+
   // -----------------------------------------------------------------------------------------
   // Prefix lookup (LPM)
   // -----------------------------------------------------------------------------------------
@@ -323,6 +327,10 @@ package ita_pkg;
     qm_pkt_t pkt;
   } enq_req_t;
 
+  // A count of packet descriptors, 0..MAX_PDS: packets in one queue (QM to SCH), free
+  // descriptors (QM to BM).
+  typedef logic [PD_W:0] pd_cnt_t;
+
   typedef struct packed {
     logic   vld;
     port_t  port;
@@ -335,6 +343,10 @@ package ita_pkg;
     queue_t  queue;
     qm_pkt_t pkt;
   } deq_rsp_t;
+
+  // Frame slots per port in the dispatcher's descriptor FIFO: the scheduler starts with this
+  // many dequeue credits per port and gets one back each time the dispatcher frees a slot.
+  localparam int unsigned PED_DESC_SLOTS = 2;
 
   // -----------------------------------------------------------------------------------------
   // Cell read (PED -> BM -> PED)
