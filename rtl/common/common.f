@@ -9,3 +9,4 @@ ita_sync_fifo.sv
 ita_skid_buf.sv
 ita_rr_arb.sv
 ita_credit_cnt.sv
+ita_ram_fifo.sv

@@ -1,0 +1,9 @@
+ita_bm_pkg.sv
+ita_bm_align.sv
+ita_bm_write.sv
+ita_bm_arb.sv
+ita_bm_rd.sv
+ita_bm_admit.sv
+ita_bm_walk.sv
+ita_bm_ta.sv
+ita_bm.sv

@@ -1,0 +1,634 @@
+// ita_bm: buffer manager of Itasca-ESW (specification, chapter "Buffer manager").
+//
+// Function: joins the parser's words with the resolver's descriptors, realigns each frame to
+// its first cell and writes its cells as the words arrive into two one-port banks with a free
+// list each; admits the frame at its end (enqueue to QM) or drops it (cells returned by the
+// walker, reason counted). Serves the editor's cell reads, freeing unicast cells as they are
+// read, and the table accesses TBL_BM_CELL, TBL_BM_LINK, TBL_BM_STATUS. The link RAM (cell ->
+// next cell) lives here.
+// Latency: cell read request to o_rd_rsp/o_rd_data BM_RD_LAT = 3 cycles. Last word taken
+// (i_vld & o_rdy) to o_enq.vld 3 cycles when its descriptor is there (4 with a flush word, more
+// while a write is held back); descriptor (i_desc_vld) to o_enq.vld 2 cycles when its frame
+// is written. o_res_credit one cycle after the descriptor leaves the FIFO. Init sweep:
+// cells_per_bank + 1 cycles after reset to o_init_done.
+// Handshakes: i_vld/o_rdy (registered ready, two-entry input slice); i_desc_vld without
+// ready, at most DESC_CREDITS outstanding (o_res_credit returns one); i_rd_req one per cycle
+// without ready; o_enq without ready (QM takes one per cycle); i_evt_drop_ped held by PED
+// while o_evt_drop_ped_busy.
+module ita_bm
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+  import ita_bm_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_EDGE
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Words from the parser (core bus)
+    input  logic                          i_vld,
+    output logic                          o_rdy,
+    input  logic         [CFG.CORE_W-1:0] i_data,
+    input  core_ctl_t                     i_ctl,
+    // Descriptors from the resolver, credits to the parser
+    input  logic                          i_desc_vld,
+    input  pkt_desc_t                     i_desc,
+    output logic                          o_res_credit,
+    // Queue manager
+    output enq_req_t                      o_enq,
+    input  pd_cnt_t                       i_pd_free,
+    // Cell reads from the editor
+    input  cell_rd_req_t                  i_rd_req,
+    output cell_rd_rsp_t                  o_rd_rsp,
+    output logic         [CFG.CORE_W-1:0] o_rd_data,
+    // Table access
+    input  ta_req_t                       i_ta_req,
+    output ta_rsp_t                       o_ta_rsp,
+    // Events: queue drops, pipeline drops (merged with the editor's)
+    output cnt_evt_t                      o_evt_qdrop,
+    output cnt_evt_t                      o_evt_drop_core,
+    input  cnt_evt_t                      i_evt_drop_ped,
+    output logic                          o_evt_drop_ped_busy,
+    // Interrupt event pulses
+    output logic                          o_irq_exhausted,
+    output logic                          o_irq_no_pd,
+    // Init sweep done
+    output logic                          o_init_done
+);
+
+  localparam int unsigned WPC = words_per_cell(CFG);
+  localparam int unsigned DB = cells_per_bank(CFG);
+  localparam int unsigned CPW = cptr_w(CFG);
+  localparam int unsigned BIW = bidx_w(CFG);
+  localparam int unsigned BAW = baddr_w(CFG);
+  localparam int unsigned NSUB = nsub(CFG);
+  localparam int unsigned SW = $clog2(NSUB + 1);
+  localparam int unsigned CTLW = $bits(core_ctl_t);
+  localparam int unsigned DCW = $clog2(DESC_CREDITS);
+  localparam int unsigned WQW = $clog2(BM_WALK_D);
+
+  if (!cfg_check(CFG) || (WPC * NSUB != 4) || (CPW > CELL_W) || (DB < 4)) begin : g_cfg_error
+    $error("ita_bm: configuration not supported");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------------------
+  logic                                init_done;
+  logic                                init_done_r;
+
+  // Input slice
+  logic                                sk_vld;
+  logic                                sk_rdy;
+  logic          [CFG.CORE_W+CTLW-1:0] sk_data;
+  core_ctl_t                           sk_ctl;
+  logic          [     CFG.CORE_W-1:0] sk_word;
+
+  // Aligner to writer
+  logic                                cw_vld;
+  logic                                cw_take;
+  logic          [     CFG.CORE_W-1:0] cw_data;
+  logic                                cw_first;
+  logic                                cw_last;
+  bm_finfo_t                           cw_info;
+
+  // Free lists
+  logic          [                1:0] fl_head_vld;
+  logic          [            BIW-1:0] fl_head     [2];
+  logic          [                1:0] fl_pop;
+  logic          [                1:0] fl_push;
+  logic          [            BIW-1:0] fl_push_data[2];
+  logic          [              BIW:0] fl_count    [2];
+  logic          [                1:0] fl_done;
+  logic                                no_free;
+  logic                                pref_bank_r;
+
+  // Writer
+  logic                                w_req;
+  logic                                w_new;
+  logic                                w_fix_bank;
+  logic                                w_go;
+  logic                                w_bank;
+  logic          [            BAW-1:0] w_addr;
+  logic                                wl_we;
+  logic          [            CPW-1:0] wl_waddr;
+  logic          [            CPW-1:0] wl_wdata;
+
+  // Reads
+  logic                                n_bank;
+  logic          [            BAW-1:0] n_addr;
+  logic                                n_go;
+  logic                                q_vld;
+  logic                                q_bank;
+  logic          [            BAW-1:0] q_addr;
+  logic          [                1:0] rd_push;
+  logic          [            BIW-1:0] rd_push_idx;
+
+  // Banks
+  logic          [                1:0] bk_ce;
+  logic          [                1:0] bk_we;
+  logic          [            BAW-1:0] bk_addr     [2];
+  logic          [     CFG.CORE_W-1:0] bk_wdata    [2];
+  logic          [     CFG.CORE_W-1:0] bk_rdata    [2];
+
+  // Link RAM
+  logic                                lk_re;
+  logic          [            CPW-1:0] lk_raddr;
+  logic          [            CPW-1:0] lk_rdata;
+  logic                                lk_we;
+  logic          [            CPW-1:0] lk_waddr;
+  logic          [            CPW-1:0] lk_wdata;
+
+  // Table access
+  logic                                t_req;
+  logic                                t_bank;
+  logic                                t_urgent;
+  logic                                t_we;
+  logic          [            BAW-1:0] t_addr;
+  logic          [             SW-1:0] t_sub;
+  logic          [   BM_QUARTER_W-1:0] t_wdata;
+  logic                                t_go;
+  logic                                tl_re;
+  logic          [            CPW-1:0] tl_raddr;
+  logic                                tl_we;
+  logic          [            CPW-1:0] tl_waddr;
+  logic          [            CPW-1:0] tl_wdata;
+  logic                                t_stall;
+  bm_ta_status_t                       status;
+
+  // Frame records, descriptors, walk queue
+  logic                                rec_push;
+  bm_rec_t                             rec_in;
+  logic                                rec_vld;
+  bm_rec_t                             rec_head;
+  logic                                rec_pop;
+  logic          [              DCW:0] rec_count;
+  logic                                desc_vld;
+  pkt_desc_t                           desc_head;
+  logic                                desc_pop;
+  logic          [              DCW:0] desc_count;
+  logic                                wq_push;
+  bm_walk_t                            wq_in;
+  logic                                wq_vld;
+  bm_walk_t                            wq_head;
+  logic                                wq_pop;
+  logic          [              WQW:0] wq_count;
+
+  // Walker
+  logic          [                1:0] wk_push;
+  logic          [            BIW-1:0] wk_push_idx;
+  logic                                wk_re;
+  logic          [            CPW-1:0] wk_raddr;
+  logic                                wk_busy;
+
+  // Events
+  cnt_evt_t                            adm_drop;
+
+  // ---------------------------------------------------------------------------------------
+  // Input slice and aligner
+  // ---------------------------------------------------------------------------------------
+  ita_skid_buf #(
+      .W(CFG.CORE_W + CTLW)
+  ) u_in_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_vld),
+      .o_ready(o_rdy),
+      .i_data ({i_ctl, i_data}),
+      .o_valid(sk_vld),
+      .i_ready(sk_rdy),
+      .o_data (sk_data)
+  );
+  assign sk_ctl  = core_ctl_t'(sk_data[CFG.CORE_W+:CTLW]);
+  assign sk_word = sk_data[CFG.CORE_W-1:0];
+
+  ita_bm_align #(
+      .CFG(CFG)
+  ) u_align (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (init_done_r),
+      .i_vld     (sk_vld),
+      .o_rdy     (sk_rdy),
+      .i_data    (sk_word),
+      .i_ctl     (sk_ctl),
+      .o_cw_vld  (cw_vld),
+      .i_cw_take (cw_take),
+      .o_cw_data (cw_data),
+      .o_cw_first(cw_first),
+      .o_cw_last (cw_last),
+      .o_cw_info (cw_info)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Free lists, one per bank, filled with every cell index by the init sweep
+  // ---------------------------------------------------------------------------------------
+  for (genvar b = 0; b < 2; b++) begin : g_fl
+    // A cell freed by a read has the push port first; the walker pushes in the other cycles.
+    assign fl_push[b]      = rd_push[b] || wk_push[b];
+    assign fl_push_data[b] = rd_push[b] ? rd_push_idx : wk_push_idx;
+
+    ita_ram_fifo #(
+        .W   (BIW),
+        .D   (DB),
+        .FILL(1'b1)
+    ) u_free_list (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_push     (fl_push[b]),
+        .i_push_data(fl_push_data[b]),
+        .o_head_vld (fl_head_vld[b]),
+        .o_head     (fl_head[b]),
+        .i_pop      (fl_pop[b]),
+        .o_count    (fl_count[b]),
+        .o_init_done(fl_done[b])
+    );
+  end
+
+  assign init_done = &fl_done;
+  assign no_free   = (fl_count[0] == '0) && (fl_count[1] == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      pref_bank_r <= 1'b0;
+    end else begin
+      init_done_r <= init_done;
+      pref_bank_r <= (fl_count[1] > fl_count[0]);
+    end
+  end
+  assign o_init_done = init_done_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Writer and bank arbiter
+  // ---------------------------------------------------------------------------------------
+  ita_bm_write #(
+      .CFG(CFG)
+  ) u_write (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cw_vld     (cw_vld),
+      .i_cw_first   (cw_first),
+      .i_cw_last    (cw_last),
+      .i_cw_info    (cw_info),
+      .o_cw_take    (cw_take),
+      .i_fl_head_vld(fl_head_vld),
+      .i_fl_head    (fl_head),
+      .i_no_free    (no_free),
+      .o_fl_pop     (fl_pop),
+      .o_w_req      (w_req),
+      .o_w_new      (w_new),
+      .o_w_fix_bank (w_fix_bank),
+      .i_w_go       (w_go),
+      .i_w_bank     (w_bank),
+      .o_w_addr     (w_addr),
+      .o_link_we    (wl_we),
+      .o_link_waddr (wl_waddr),
+      .o_link_wdata (wl_wdata),
+      .i_stall      (t_stall),
+      .i_rec_full   (32'(rec_count) >= DESC_CREDITS),
+      .o_rec_push   (rec_push),
+      .o_rec        (rec_in)
+  );
+
+  ita_bm_arb u_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_q_vld      (q_vld),
+      .i_q_bank     (q_bank),
+      .i_n_vld      (i_rd_req.vld),
+      .i_n_bank     (n_bank),
+      .i_w_req      (w_req),
+      .i_w_new      (w_new),
+      .i_w_fix_bank (w_fix_bank),
+      .i_fl_head_vld(fl_head_vld),
+      .i_pref_bank  (pref_bank_r),
+      .i_t_req      (t_req),
+      .i_t_bank     (t_bank),
+      .i_t_urgent   (t_urgent),
+      .o_n_go       (n_go),
+      .o_w_go       (w_go),
+      .o_w_bank     (w_bank),
+      .o_t_go       (t_go)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Banks: per bank NSUB one-port RAMs of 128 bits side by side
+  // ---------------------------------------------------------------------------------------
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic q_here;
+    logic n_here;
+    logic w_here;
+    logic t_here;
+
+    assign q_here   = q_vld && (q_bank == 1'(b));
+    assign n_here   = i_rd_req.vld && n_go && (n_bank == 1'(b));
+    assign w_here   = w_go && (w_bank == 1'(b));
+    assign t_here   = t_go && (t_bank == 1'(b));
+
+    assign bk_ce[b] = q_here || n_here || w_here || t_here;
+    assign bk_we[b] = w_here || (t_here && t_we);
+    always_comb begin
+      if (q_here) begin
+        bk_addr[b] = q_addr;
+      end else if (n_here) begin
+        bk_addr[b] = n_addr;
+      end else if (w_here) begin
+        bk_addr[b] = w_addr;
+      end else begin
+        bk_addr[b] = t_addr;
+      end
+    end
+    assign bk_wdata[b] = w_here ? cw_data : {NSUB{t_wdata}};
+
+    for (genvar s = 0; s < NSUB; s++) begin : g_sub
+      logic sub_ce;
+      // A table write changes only its own 128-bit quarter.
+      assign sub_ce = bk_ce[b] && !(t_here && t_we && (32'(t_sub) != s));
+
+      ita_ram_1p #(
+          .W(BM_QUARTER_W),
+          .D(DB * WPC)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_ce   (sub_ce),
+          .i_we   (bk_we[b]),
+          .i_addr (bk_addr[b]),
+          .i_wdata(bk_wdata[b][s*BM_QUARTER_W+:BM_QUARTER_W]),
+          .o_rdata(bk_rdata[b][s*BM_QUARTER_W+:BM_QUARTER_W])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Link RAM: cell -> next cell of its frame
+  // Read port: a cell read request first (every request reads the link of its cell in its
+  // own cycle), then a table access, then the walker. Write port: the writer, or a table
+  // write in a cycle the writer leaves free (or stalls for it).
+  // ---------------------------------------------------------------------------------------
+  assign lk_re = i_rd_req.vld || tl_re || wk_re;
+  always_comb begin
+    if (i_rd_req.vld) begin
+      lk_raddr = i_rd_req.cell_ptr[CPW-1:0];
+    end else if (tl_re) begin
+      lk_raddr = tl_raddr;
+    end else begin
+      lk_raddr = wk_raddr;
+    end
+  end
+  assign lk_we    = wl_we || tl_we;
+  assign lk_waddr = wl_we ? wl_waddr : tl_waddr;
+  assign lk_wdata = wl_we ? wl_wdata : tl_wdata;
+
+  ita_ram_1r1w #(
+      .W(CPW),
+      .D(CFG.NCELLS)
+  ) u_link (
+      .i_clk  (i_clk),
+      .i_re   (lk_re),
+      .i_raddr(lk_raddr),
+      .o_rdata(lk_rdata),
+      .i_we   (lk_we),
+      .i_waddr(lk_waddr),
+      .i_wdata(lk_wdata)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Cell reads
+  // ---------------------------------------------------------------------------------------
+  ita_bm_rd #(
+      .CFG(CFG)
+  ) u_rd (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_req    (i_rd_req),
+      .o_n_bank    (n_bank),
+      .o_n_addr    (n_addr),
+      .i_n_go      (n_go),
+      .o_q_vld     (q_vld),
+      .o_q_bank    (q_bank),
+      .o_q_addr    (q_addr),
+      .i_link_rdata(lk_rdata),
+      .i_bank_rdata(bk_rdata),
+      .o_free_push (rd_push),
+      .o_free_idx  (rd_push_idx),
+      .o_rd_rsp    (o_rd_rsp),
+      .o_rd_data   (o_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Frame records, descriptors, admission, walker
+  // ---------------------------------------------------------------------------------------
+  ita_ram_fifo #(
+      .W($bits(bm_rec_t)),
+      .D(DESC_CREDITS)
+  ) u_rec_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (rec_push),
+      .i_push_data(rec_in),
+      .o_head_vld (rec_vld),
+      .o_head     (rec_head),
+      .i_pop      (rec_pop),
+      .o_count    (rec_count),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A FIFO without the fill sweep is ready at once.
+      .o_init_done()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ita_ram_fifo #(
+      .W($bits(pkt_desc_t)),
+      .D(DESC_CREDITS)
+  ) u_desc_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (i_desc_vld),
+      .i_push_data(i_desc),
+      .o_head_vld (desc_vld),
+      .o_head     (desc_head),
+      .i_pop      (desc_pop),
+      .o_count    (desc_count),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A FIFO without the fill sweep is ready at once.
+      .o_init_done()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ita_bm_admit #(
+      .CFG(CFG)
+  ) u_admit (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rec_vld      (rec_vld),
+      .i_rec          (rec_head),
+      .o_rec_pop      (rec_pop),
+      .i_desc_vld     (desc_vld),
+      .i_desc         (desc_head),
+      .o_desc_pop     (desc_pop),
+      .o_res_credit   (o_res_credit),
+      .i_pd_free      (i_pd_free),
+      .o_enq          (o_enq),
+      .i_wq_full      (32'(wq_count) >= BM_WALK_D),
+      .o_wq_push      (wq_push),
+      .o_wq           (wq_in),
+      .o_evt_drop     (adm_drop),
+      .o_evt_qdrop    (o_evt_qdrop),
+      .o_irq_exhausted(o_irq_exhausted),
+      .o_irq_no_pd    (o_irq_no_pd)
+  );
+
+  ita_ram_fifo #(
+      .W($bits(bm_walk_t)),
+      .D(BM_WALK_D)
+  ) u_walk_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (wq_push),
+      .i_push_data(wq_in),
+      .o_head_vld (wq_vld),
+      .o_head     (wq_head),
+      .i_pop      (wq_pop),
+      .o_count    (wq_count),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A FIFO without the fill sweep is ready at once.
+      .o_init_done()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ita_bm_walk #(
+      .CFG(CFG)
+  ) u_walk (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wq_vld    (wq_vld),
+      .i_wq        (wq_head),
+      .o_wq_pop    (wq_pop),
+      .i_rd_push   (rd_push),
+      .o_push      (wk_push),
+      .o_push_idx  (wk_push_idx),
+      .i_link_free (!i_rd_req.vld && !tl_re),
+      .o_link_re   (wk_re),
+      .o_link_raddr(wk_raddr),
+      .i_link_rdata(lk_rdata),
+      .o_busy      (wk_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Table access
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    status                = '0;
+    status.free_bank0     = 16'(fl_count[0]);
+    status.free_bank1     = 16'(fl_count[1]);
+    status.frames_pending = 16'(rec_count);
+    status.desc_pending   = 16'(desc_count);
+    status.walk_pending   = 16'(wq_count) + 16'(wk_busy);
+    status.init_done      = init_done_r;
+  end
+
+  ita_bm_ta #(
+      .CFG(CFG)
+  ) u_ta (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ta_req    (i_ta_req),
+      .o_ta_rsp    (o_ta_rsp),
+      .o_t_req     (t_req),
+      .o_t_bank    (t_bank),
+      .o_t_urgent  (t_urgent),
+      .o_t_we      (t_we),
+      .o_t_addr    (t_addr),
+      .o_t_sub     (t_sub),
+      .o_t_wdata   (t_wdata),
+      .i_t_go      (t_go),
+      .i_bank_rdata(bk_rdata),
+      .i_l_rd_free (!i_rd_req.vld),
+      .o_l_re      (tl_re),
+      .o_l_raddr   (tl_raddr),
+      .i_link_rdata(lk_rdata),
+      .i_l_wr_free (!wl_we),
+      .o_l_we      (tl_we),
+      .o_l_waddr   (tl_waddr),
+      .o_l_wdata   (tl_wdata),
+      .o_stall     (t_stall),
+      .i_status    (status)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Events: the buffer manager's drop first; the editor holds its drop while busy.
+  // ---------------------------------------------------------------------------------------
+  assign o_evt_drop_core     = adm_drop.vld ? adm_drop : i_evt_drop_ped;
+  assign o_evt_drop_ped_busy = adm_drop.vld;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  a_desc_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_desc_vld |-> (32'(desc_count) < DESC_CREDITS) || desc_pop)
+  else $error("ita_bm: descriptor FIFO overflow (more than DESC_CREDITS outstanding)");
+  a_desc_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_desc_vld)
+  else $error("ita_bm: descriptor before the init sweep finished");
+  a_rd_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_rd_req.vld)
+  else $error("ita_bm: cell read before the init sweep finished");
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(fl_count[0]) <= DB) && (32'(fl_count[1]) <= DB))
+  else $error("ita_bm: free count above the bank size");
+  a_link_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wl_we && tl_we))
+  else $error("ita_bm: two link writes in one cycle");
+  a_push_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_push & wk_push) == 2'b00)
+  else $error("ita_bm: read free and walker push on one bank in one cycle");
+  a_drop_ped_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_drop_ped.vld && o_evt_drop_ped_busy |=> i_evt_drop_ped.vld)
+  else $error("ita_bm: editor drop event withdrawn while busy");
+
+  // Shadow state of every cell, for the assertions only: simulation keeps it, synthesis
+  // has no use for it. A cell is allocated from its pop until it is freed.
+`ifndef SYNTHESIS
+  logic alloc_sh_r[CFG.NCELLS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < CFG.NCELLS; c++) begin
+        alloc_sh_r[c] <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (fl_push[b]) begin
+          alloc_sh_r[{1'(b), fl_push_data[b]}] <= 1'b0;
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (fl_pop[b]) begin
+          alloc_sh_r[{1'(b), fl_head[b]}] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_sh_check
+    a_alloc_free_cell :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fl_pop[b] |-> !alloc_sh_r[{
+      1'(b), fl_head[b]
+    }])
+    else $error("ita_bm: cell %0d of bank %0d allocated twice", fl_head[b], b);
+    a_free_allocated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fl_push[b] && init_done |-> alloc_sh_r[{
+      1'(b), fl_push_data[b]
+    }])
+    else $error("ita_bm: cell %0d of bank %0d freed twice", fl_push_data[b], b);
+  end
+  a_read_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_req.vld |-> alloc_sh_r[i_rd_req.cell_ptr[CPW-1:0]])
+  else $error("ita_bm: read of free cell %0d", i_rd_req.cell_ptr);
+`endif
+
+endmodule : ita_bm

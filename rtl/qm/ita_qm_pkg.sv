@@ -1,0 +1,68 @@
+// ita_qm_pkg: constants internal to the queue manager and the layouts of its tables on the
+// table-access bus (specification, chapter "Queue manager").
+package ita_qm_pkg;
+
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+
+  // Cycles from a dequeue request (i_deq.vld) to its response (o_deq_rsp.vld).
+  localparam int unsigned QM_DEQ_LAT = 2;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The functions take the whole configuration record and read only some of its fields.
+
+  // Bits of a packet-descriptor pointer in a configuration.
+  function automatic int unsigned pdp_w(cfg_t c);
+    return $clog2(c.NPDS);
+  endfunction
+
+  // Bits of the queue index within a port.
+  function automatic int unsigned qsel_w(cfg_t c);
+    return (c.NQUEUES > 1) ? $clog2(c.NQUEUES) : 0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Cells held by one queue, 0..MAX_CELLS.
+  typedef logic [CELL_W:0] cell_cnt_t;
+
+  // Table TBL_QM_QUEUE (index = global queue id), read only. Pointers are valid where the
+  // queue holds packets: head from 1 packet, next of head from 2, tail from 1.
+  //   bits 13:0   head descriptor
+  //   bits 27:14  descriptor after the head
+  //   bits 41:28  tail descriptor
+  //   bits 56:42  packets in the queue
+  //   bits 71:57  cells of those packets
+  //   bits 127:72 reserved, zero
+  typedef struct packed {
+    logic [TA_DATA_W-72-1:0] rsvd;
+    cell_cnt_t               cells;
+    pd_cnt_t                 pkts;
+    pd_ptr_t                 tail;
+    pd_ptr_t                 nhead;
+    pd_ptr_t                 head;
+  } qm_ta_queue_t;
+
+  // Table TBL_QM_PD (index = descriptor), read only: the descriptor's link and the fields
+  // that locate its frame (the editor's fields are not shown).
+  //   bits 13:0    next descriptor in the queue (valid unless the descriptor is a tail)
+  //   bits 27:14   first cell of the frame
+  //   bits 41:28   cells of the frame
+  //   bits 55:42   frame length in bytes
+  //   bit  56      cells shared by reference
+  //   bits 60:57   ingress port
+  //   bits 92:61   ingress timestamp
+  //   bits 124:93  enqueue timestamp
+  //   bits 127:125 reserved, zero
+  typedef struct packed {
+    logic [2:0]        rsvd;
+    ts_t               ts_enq;
+    ts_t               ts_in;
+    port_t             src_port;
+    logic              mcast;
+    len_t              len;
+    logic [CELL_W-1:0] ncells;
+    cell_ptr_t         head;
+    pd_ptr_t           next;
+  } qm_ta_pd_t;
+
+endpackage : ita_qm_pkg

@@ -1,0 +1,215 @@
+// ita_qm_queues: per-queue state of the queue manager in flops: head, descriptor after the
+// head, tail, packets and cells, for every queue of every port (CPU port included).
+//
+// Function: one enqueue and one dequeue per cycle, on the same queue or not. Keeping the
+// descriptor after the head lets back-to-back dequeues of one queue run without waiting for
+// the link RAM: a dequeue moves the head to it and, while three or more packets are queued,
+// reads the link RAM for the new one (the read lands next cycle and is forwarded to a
+// dequeue of the same queue in that cycle). Same-queue cases in one cycle:
+//   0 packets: the dequeue takes the packet being enqueued (bypass, the queue stays empty);
+//   1 packet : head and tail become the new packet;
+//   2 packets: head moves to the tail, the new packet is after it;
+//   3 or more: head moves on, the new packet is the tail.
+// Cells are added at the enqueue and subtracted one cycle after the dequeue (the count comes
+// with the dequeued descriptor from the descriptor RAM).
+// Latency: state updated at the end of the cycle of the request; o_q_pkts is registered.
+module ita_qm_queues
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+  import ita_qm_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_EDGE
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    // Enqueue
+    input  logic                                 i_enq_go,
+    input  qid_t                                 i_enq_q,
+    input  logic         [       pdp_w(CFG)-1:0] i_enq_pd,
+    input  logic         [           CELL_W-1:0] i_enq_ncells,
+    output pd_cnt_t                              o_enq_n,       // packets before
+    output logic         [       pdp_w(CFG)-1:0] o_enq_tail,
+    // Dequeue
+    input  logic                                 i_deq_go,
+    input  qid_t                                 i_deq_q,
+    output pd_cnt_t                              o_deq_n,       // packets before
+    output logic         [       pdp_w(CFG)-1:0] o_deq_head,
+    output logic         [       pdp_w(CFG)-1:0] o_deq_nhead,
+    output logic                                 o_link_re,     // next of new head
+    // Link RAM read data (read of the previous cycle)
+    input  logic         [       pdp_w(CFG)-1:0] i_link_rdata,
+    // Cells of a dequeued packet, one cycle after its dequeue
+    input  logic                                 i_dec_vld,
+    input  qid_t                                 i_dec_q,
+    input  logic         [           CELL_W-1:0] i_dec_ncells,
+    // Status
+    output pd_cnt_t      [total_queues(CFG)-1:0] o_q_pkts,
+    // Table read
+    input  qid_t                                 i_ta_q,
+    output qm_ta_queue_t                         o_ta_entry
+);
+
+  localparam int unsigned TQ = total_queues(CFG);
+  localparam int unsigned PDW = pdp_w(CFG);
+  localparam int unsigned QIW = $clog2(TQ);  // index bits of the queue arrays
+
+  if (!cfg_check(CFG) || (PDW > PD_W)) begin : g_cfg_error
+    $error("ita_qm_queues: configuration not supported");
+  end
+
+  typedef logic [PDW-1:0] pdp_t;
+
+  // Per-queue state, packed so that it is plainly flops.
+  pdp_t      [TQ-1:0] head_r;
+  pdp_t      [TQ-1:0] nhead_r;
+  pdp_t      [TQ-1:0] tail_r;
+  pd_cnt_t   [TQ-1:0] pkts_r;
+  cell_cnt_t [TQ-1:0] cells_r;
+  pdp_t      [TQ-1:0] head_nxt_a;
+  pdp_t      [TQ-1:0] nhead_nxt_a;
+  pdp_t      [TQ-1:0] tail_nxt_a;
+  pd_cnt_t   [TQ-1:0] pkts_nxt_a;
+  cell_cnt_t [TQ-1:0] cells_nxt_a;
+  pdp_t               deq_nhead_sel;
+  logic               pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
+  qid_t               pend_q_r;
+
+  assign o_enq_n = pkts_r[i_enq_q[QIW-1:0]];
+  assign o_enq_tail = tail_r[i_enq_q[QIW-1:0]];
+  assign o_deq_n = pkts_r[i_deq_q[QIW-1:0]];
+  assign o_deq_head = head_r[i_deq_q[QIW-1:0]];
+  assign deq_nhead_sel = nhead_r[i_deq_q[QIW-1:0]];
+  assign o_deq_nhead = (pend_r && (pend_q_r == i_deq_q)) ? i_link_rdata : deq_nhead_sel;
+  assign o_link_re = i_deq_go && (o_deq_n >= pd_cnt_t'(3));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= 1'b0;
+    end else begin
+      pend_r <= o_link_re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_link_re) begin
+      pend_q_r <= i_deq_q;
+    end
+  end
+
+  for (genvar q = 0; q < TQ; q++) begin : g_q
+    logic      e;
+    logic      d;
+    logic      dec;
+    pd_cnt_t   n;
+    pdp_t      nh_eff;
+    pdp_t      head_nxt;
+    pdp_t      nhead_nxt;
+    pdp_t      tail_nxt;
+    pd_cnt_t   pkts_nxt;
+    cell_cnt_t cells_nxt;
+
+    assign e      = i_enq_go && (i_enq_q == qid_t'(q));
+    assign d      = i_deq_go && (i_deq_q == qid_t'(q));
+    assign dec    = i_dec_vld && (i_dec_q == qid_t'(q));
+    assign n      = pkts_r[q];
+    assign nh_eff = (pend_r && (pend_q_r == qid_t'(q))) ? i_link_rdata : nhead_r[q];
+
+    always_comb begin
+      head_nxt  = head_r[q];
+      nhead_nxt = nh_eff;
+      tail_nxt  = tail_r[q];
+      pkts_nxt  = n;
+      if (e && !d) begin
+        pkts_nxt = n + 1'b1;
+        tail_nxt = i_enq_pd;
+        if (n == '0) begin
+          head_nxt = i_enq_pd;
+        end else if (n == pd_cnt_t'(1)) begin
+          nhead_nxt = i_enq_pd;
+        end
+      end else if (d && !e) begin
+        pkts_nxt = n - 1'b1;
+        head_nxt = nh_eff;
+      end else if (e && d && (n != '0)) begin
+        tail_nxt = i_enq_pd;
+        if (n == pd_cnt_t'(1)) begin
+          head_nxt = i_enq_pd;
+        end else begin
+          head_nxt = nh_eff;
+          if (n == pd_cnt_t'(2)) begin
+            nhead_nxt = i_enq_pd;
+          end
+        end
+      end
+    end
+
+    assign cells_nxt = cells_r[q] + (e ? cell_cnt_t'(i_enq_ncells) : '0) -
+        (dec ? cell_cnt_t'(i_dec_ncells) : '0);
+
+    assign head_nxt_a[q] = head_nxt;
+    assign nhead_nxt_a[q] = nhead_nxt;
+    assign tail_nxt_a[q] = tail_nxt;
+    assign pkts_nxt_a[q] = pkts_nxt;
+    assign cells_nxt_a[q] = cells_nxt;
+
+    assign o_q_pkts[q] = pkts_r[q];
+
+    // -------------------------------------------------------------------------------------
+    // Assertions
+    // -------------------------------------------------------------------------------------
+    a_deq_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) d |-> (n != '0) || e)
+    else $error("ita_qm_queues: dequeue of empty queue %0d", q);
+    a_pkts_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(n) <= CFG.NPDS)
+    else $error("ita_qm_queues: queue %0d holds more packets than descriptors", q);
+    a_cells_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cells_r[q]) <= CFG.NCELLS)
+    else $error("ita_qm_queues: queue %0d holds more cells than the buffer", q);
+    // An empty queue holds no cells once its last dequeue has been counted.
+    a_cells_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (n == '0) && !dec && !$past(
+        d
+    ) |-> (cells_r[q] == '0))
+    else $error("ita_qm_queues: empty queue %0d holds cells", q);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pkts_r  <= '0;
+      cells_r <= '0;
+    end else begin
+      pkts_r  <= pkts_nxt_a;
+      cells_r <= cells_nxt_a;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r  <= head_nxt_a;
+    nhead_r <= nhead_nxt_a;
+    tail_r  <= tail_nxt_a;
+  end
+
+  always_comb begin
+    o_ta_entry       = '0;
+    o_ta_entry.head  = pd_ptr_t'(head_r[i_ta_q[QIW-1:0]]);
+    o_ta_entry.nhead = pd_ptr_t'(nhead_r[i_ta_q[QIW-1:0]]);
+    o_ta_entry.tail  = pd_ptr_t'(tail_r[i_ta_q[QIW-1:0]]);
+    o_ta_entry.pkts  = pkts_r[i_ta_q[QIW-1:0]];
+    o_ta_entry.cells = cells_r[i_ta_q[QIW-1:0]];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  a_enq_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq_go |-> (32'(i_enq_q) < TQ))
+  else $error("ita_qm_queues: enqueue to queue id %0d out of range", i_enq_q);
+  a_deq_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_go |-> (32'(i_deq_q) < TQ))
+  else $error("ita_qm_queues: dequeue from queue id %0d out of range", i_deq_q);
+  a_ta_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_ta_q) < TQ)
+  else $error("ita_qm_queues: table index out of range");
+
+endmodule : ita_qm_queues

@@ -1,0 +1,3 @@
+ita_qm_pkg.sv
+ita_qm_queues.sv
+ita_qm.sv
