@@ -66,7 +66,7 @@ elab:
 	@set -e; mkdir -p $(BUILD)/elab; for c in $(CFGS); do \
 	  top=$$( [ $$c = edge ] && echo $(TOP_edge) || echo $(TOP_lab) ); \
 	  echo "elab: yosys read_slang $$top"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$c.log -c syn/elab.tcl -- $(RTL_F) $$top \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$c.log -c syn/elab.tcl -- $(RTL_F) $$top $(BUILD)/elab/$$c.log \
 	    || { echo "elab: FAILED $$top, see $(BUILD)/elab/$$c.log"; exit 1; }; \
 	done
 
