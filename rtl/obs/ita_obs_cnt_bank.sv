@@ -1,0 +1,380 @@
+// ita_obs_cnt_bank: one bank of 64-bit packet and byte counters with its update pipeline.
+//
+// Function: DEPTH entries of obs_cnt_t in a one-read one-write RAM. Each event (one per
+// cycle at most) adds one packet and its bytes to entry i_evt.idx; an access (from the
+// table-access controller) reads an entry and, with clear, writes it back as zero in the same
+// pipeline pass, so a read and clear is atomic against the events around it.
+// Pipeline: S0 read issue, S1 RAM data plus forwarding of the entry written last cycle,
+// S2 add of the low 32-bit halves, S3 add of the high halves with the registered carry and
+// write back. An entry still in S2 or S3, or written in the cycle of the read, is not in the
+// RAM data yet: the newer value is forwarded (priority: S3, then the last write, then the
+// older forward), the low half into the S2 add and the high half into the S3 add, so that
+// back-to-back events on one entry all count.
+// Slots: an event takes the read port at once; an access can take it (o_acc_ready) in a
+// cycle without an event, or after i_acc_claim (CLAIM_WAIT cycles of waiting) in any cycle,
+// the event of that cycle then waiting in a one-entry buffer, which issues before anything
+// else. A buffered event is replaced by the next event as it issues, so no event is lost; an
+// access is not ready while the buffer is full. The controller issues it with i_acc_go in a
+// cycle where every bank of the access is ready, so that both drop banks read in one cycle.
+// Latency: access issue (i_acc_go) to o_acc_done: 4 cycles.
+// Init: while i_sweep is high the bank writes zero at i_sweep_addr and issues nothing.
+module ita_obs_cnt_bank
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+  import ita_obs_pkg::*;
+#(
+    parameter  cfg_t        CFG   = CFG_EDGE,
+    parameter  int unsigned DEPTH = 32,
+    localparam int unsigned AW    = idx_w(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    // Init sweep: write zero at i_sweep_addr (entries at or above DEPTH are skipped)
+    input  logic              i_sweep,
+    input  logic     [   7:0] i_sweep_addr,
+    // Counter events (index below DEPTH; asserted)
+    input  cnt_evt_t          i_evt,
+    // Access: pending level, claim level, entry, clear, tag
+    input  logic              i_acc_pend,
+    input  logic              i_acc_claim,
+    input  logic     [AW-1:0] i_acc_idx,
+    input  logic              i_acc_clr,
+    input  logic     [   3:0] i_acc_tag,
+    output logic              o_acc_ready,   // the access can issue this cycle
+    input  logic              i_acc_go,      // issue it (only while ready)
+    output logic              o_acc_done,    // its value, before any clear (pulse)
+    output logic     [   3:0] o_acc_tag,
+    output obs_cnt_t          o_acc_data
+);
+
+  localparam int unsigned HW = CNT_HALF_W;
+
+  if (DEPTH < 2 || DEPTH > 256) begin : g_param_error
+    $error("ita_obs_cnt_bank: DEPTH must be 2 to 256 (8-bit event index)");
+  end
+  if (!cfg_check(CFG)) begin : g_cfg_error
+    $error("ita_obs_cnt_bank: configuration CFG fails cfg_check");
+  end
+
+  // One pipeline operation: an event (add) or an access (read, or read and clear)
+  typedef struct packed {
+    logic          vld;
+    logic          acc;    // access, not an event
+    logic          clr;    // access: write back zero
+    logic [3:0]    tag;    // access tag
+    logic [AW-1:0] idx;
+    len_t          bytes;  // event: bytes to add
+    logic          pkt;    // event: one packet to add
+  } op_t;
+
+  // The operation in S3, where the increments have been added
+  typedef struct packed {
+    logic          vld;
+    logic          acc;
+    logic          clr;
+    logic [3:0]    tag;
+    logic [AW-1:0] idx;
+  } op3_t;
+
+  // -----------------------------------------------------------------------------------------
+  // S0: slot selection and read issue
+  // -----------------------------------------------------------------------------------------
+  op_t  evt_op;
+  op_t  acc_op;
+  op_t  s0;
+  op_t  buf_r;
+  op_t  buf_nxt;
+  logic buf_vld_r;
+  logic buf_vld_nxt;
+  logic evt_ok;  // an event to count this cycle
+  logic acc_go;  // the access issues this cycle
+
+  assign evt_ok = i_evt.vld && !i_sweep && (32'(i_evt.idx) < DEPTH);
+
+  always_comb begin : p_ops
+    evt_op       = '0;
+    evt_op.vld   = evt_ok;
+    evt_op.idx   = AW'(i_evt.idx);
+    evt_op.bytes = i_evt.bytes;
+    evt_op.pkt   = 1'b1;
+    acc_op       = '0;
+    acc_op.vld   = 1'b1;
+    acc_op.acc   = 1'b1;
+    acc_op.clr   = i_acc_clr;
+    acc_op.tag   = i_acc_tag;
+    acc_op.idx   = i_acc_idx;
+  end
+
+  // The buffer goes first; an access takes an empty slot, or claims an event's slot.
+  assign o_acc_ready = i_acc_pend && !i_sweep && !buf_vld_r && (!evt_ok || i_acc_claim);
+  assign acc_go      = i_acc_go;
+
+  always_comb begin : p_slot
+    if (buf_vld_r) begin
+      s0 = buf_r;
+    end else if (acc_go) begin
+      s0 = acc_op;
+    end else begin
+      s0 = evt_op;
+    end
+  end
+
+  always_comb begin : p_buf
+    buf_vld_nxt = 1'b0;
+    buf_nxt     = buf_r;
+    if (evt_ok && (buf_vld_r || acc_go)) begin
+      buf_vld_nxt = 1'b1;
+      buf_nxt     = evt_op;
+    end
+  end
+
+
+  // -----------------------------------------------------------------------------------------
+  // Pipeline registers
+  // -----------------------------------------------------------------------------------------
+  op_t               s1_r;
+  op_t               s2_r;
+  op3_t              s3_r;
+  obs_cnt_t          rdata;  // RAM data of the S1 operation
+  obs_cnt_t          base1;  // S1: RAM data or the entry written last cycle
+  logic              fwd_last1;  // S1: the last write is this entry
+  logic              fwd_y1;  // S1: the operation now in S2 is this entry
+  logic              fwd_z1;  // S1: the operation now in S3 is this entry
+  obs_cnt_t          base2_r;
+  logic              fwd_y2_r;  // S2: the operation now in S3 is this entry
+  logic              fwd_z2_r;  // S2: the last write is this entry
+  logic     [HW-1:0] lo_base_p;
+  logic     [HW-1:0] lo_base_b;
+  logic     [  HW:0] lo_sum_p;
+  logic     [  HW:0] lo_sum_b;
+  logic     [HW-1:0] hi_base2_p;
+  logic     [HW-1:0] hi_base2_b;
+  logic     [HW-1:0] s3_lo_p_r;
+  logic     [HW-1:0] s3_lo_b_r;
+  logic              s3_cy_p_r;
+  logic              s3_cy_b_r;
+  logic     [HW-1:0] s3_hi_base_p_r;
+  logic     [HW-1:0] s3_hi_base_b_r;
+  logic              fwd_y3_r;  // S3: the last write is this entry
+  logic     [HW-1:0] s3_wlo_p;  // S3 low halves as written (zero for a clear)
+  logic     [HW-1:0] s3_wlo_b;
+  logic     [HW-1:0] hi_p;
+  logic     [HW-1:0] hi_b;
+  obs_cnt_t          s3_val;  // S3: the entry after the operation, before a clear
+  obs_cnt_t          s3_wdata;  // S3: the entry as written
+
+  // Last write: index and data of the entry written in the previous cycle (or earlier; it
+  // always equals the RAM's content for that index once written).
+  logic              last_vld_r;
+  logic     [AW-1:0] last_idx_r;
+  obs_cnt_t          last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_vld_r <= 1'b0;
+      s1_r.vld  <= 1'b0;
+      s2_r.vld  <= 1'b0;
+      s3_r.vld  <= 1'b0;
+    end else begin
+      buf_vld_r <= buf_vld_nxt;
+      s1_r.vld  <= s0.vld;
+      s2_r.vld  <= s1_r.vld;
+      s3_r.vld  <= s2_r.vld;
+    end
+  end
+
+  // Operation fields travel without reset, qualified by vld.
+  always_ff @(posedge i_clk) begin
+    if (buf_vld_nxt) buf_r <= buf_nxt;
+    s1_r.acc   <= s0.acc;
+    s1_r.clr   <= s0.clr;
+    s1_r.tag   <= s0.tag;
+    s1_r.idx   <= s0.idx;
+    s1_r.bytes <= s0.bytes;
+    s1_r.pkt   <= s0.pkt;
+    s2_r.acc   <= s1_r.acc;
+    s2_r.clr   <= s1_r.clr;
+    s2_r.tag   <= s1_r.tag;
+    s2_r.idx   <= s1_r.idx;
+    s2_r.bytes <= s1_r.bytes;
+    s2_r.pkt   <= s1_r.pkt;
+    s3_r.acc   <= s2_r.acc;
+    s3_r.clr   <= s2_r.clr;
+    s3_r.tag   <= s2_r.tag;
+    s3_r.idx   <= s2_r.idx;
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // RAM
+  // -----------------------------------------------------------------------------------------
+  logic              ram_we;
+  logic     [AW-1:0] ram_waddr;
+  obs_cnt_t          ram_wdata;
+
+  // The enables are gated by reset: in the first reset cycle the pipeline flops still hold
+  // their power-up state, which must not reach the RAM as an access (out of range included).
+  logic              ram_re;
+
+  assign ram_re = s0.vld && i_rst_n;
+
+  always_comb begin : p_ram_wr
+    if (i_sweep) begin
+      ram_we    = i_rst_n && (32'(i_sweep_addr) < DEPTH);
+      ram_waddr = AW'(i_sweep_addr);
+      ram_wdata = '0;
+    end else begin
+      ram_we    = i_rst_n && s3_r.vld;
+      ram_waddr = s3_r.idx;
+      ram_wdata = s3_wdata;
+    end
+  end
+
+  ita_ram_1r1w #(
+      .W($bits(obs_cnt_t)),
+      .D(DEPTH)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(s0.idx),
+      .o_rdata(rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // S1: RAM data, forwarding of the last write; match flags for S2 and S3
+  // -----------------------------------------------------------------------------------------
+  assign fwd_last1 = last_vld_r && (last_idx_r == s1_r.idx);
+  assign fwd_y1    = s2_r.vld && (s2_r.idx == s1_r.idx);
+  assign fwd_z1    = s3_r.vld && (s3_r.idx == s1_r.idx);
+  assign base1     = fwd_last1 ? last_r : rdata;
+
+  always_ff @(posedge i_clk) begin
+    base2_r  <= base1;
+    fwd_y2_r <= fwd_y1;
+    fwd_z2_r <= fwd_z1;
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // S2: low halves. The operation one ahead (now in S3) has its low halves registered; the
+  // one two ahead has just been written (last write).
+  // -----------------------------------------------------------------------------------------
+  always_comb begin : p_s2
+    if (fwd_y2_r) begin
+      lo_base_p = s3_wlo_p;
+      lo_base_b = s3_wlo_b;
+    end else if (fwd_z2_r) begin
+      lo_base_p = last_r.pkts[HW-1:0];
+      lo_base_b = last_r.bytes[HW-1:0];
+    end else begin
+      lo_base_p = base2_r.pkts[HW-1:0];
+      lo_base_b = base2_r.bytes[HW-1:0];
+    end
+    hi_base2_p = fwd_z2_r ? last_r.pkts[CNT_W-1:HW] : base2_r.pkts[CNT_W-1:HW];
+    hi_base2_b = fwd_z2_r ? last_r.bytes[CNT_W-1:HW] : base2_r.bytes[CNT_W-1:HW];
+    lo_sum_p   = {1'b0, lo_base_p} + (HW + 1)'(s2_r.pkt);
+    lo_sum_b   = {1'b0, lo_base_b} + (HW + 1)'(s2_r.bytes);
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_lo_p_r      <= lo_sum_p[HW-1:0];
+    s3_lo_b_r      <= lo_sum_b[HW-1:0];
+    s3_cy_p_r      <= lo_sum_p[HW];
+    s3_cy_b_r      <= lo_sum_b[HW];
+    s3_hi_base_p_r <= hi_base2_p;
+    s3_hi_base_b_r <= hi_base2_b;
+    fwd_y3_r       <= fwd_y2_r;
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // S3: high halves with the carry; the operation one ahead has just been written.
+  // -----------------------------------------------------------------------------------------
+  assign s3_wlo_p = s3_r.clr ? '0 : s3_lo_p_r;
+  assign s3_wlo_b = s3_r.clr ? '0 : s3_lo_b_r;
+
+  always_comb begin : p_s3
+    hi_p         = (fwd_y3_r ? last_r.pkts[CNT_W-1:HW] : s3_hi_base_p_r) + HW'(s3_cy_p_r);
+    hi_b         = (fwd_y3_r ? last_r.bytes[CNT_W-1:HW] : s3_hi_base_b_r) + HW'(s3_cy_b_r);
+    s3_val.pkts  = {hi_p, s3_lo_p_r};
+    s3_val.bytes = {hi_b, s3_lo_b_r};
+    s3_wdata     = s3_r.clr ? '0 : s3_val;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_vld_r <= 1'b0;
+    end else if (i_sweep) begin
+      last_vld_r <= 1'b0;
+    end else if (s3_r.vld) begin
+      last_vld_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_r.vld) begin
+      last_idx_r <= s3_r.idx;
+      last_r     <= s3_wdata;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Access result
+  // -----------------------------------------------------------------------------------------
+  logic           done_r;
+  logic           done_nxt;
+  logic     [3:0] done_tag_r;
+  obs_cnt_t       done_data_r;
+
+  assign done_nxt = s3_r.vld && s3_r.acc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= done_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_nxt) begin
+      done_tag_r  <= s3_r.tag;
+      done_data_r <= s3_val;
+    end
+  end
+
+  assign o_acc_done = done_r;
+  assign o_acc_tag  = done_tag_r;
+  assign o_acc_data = done_data_r;
+
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  // Every event is issued in its cycle or held in the buffer: none is lost.
+  a_evt_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evt_ok |-> ((s0 == evt_op) && !buf_vld_r && !acc_go) || (buf_vld_nxt && (buf_nxt == evt_op)))
+  else $error("ita_obs_cnt_bank: event lost");
+  // A buffered event always issues in the next cycle.
+  a_buf_issues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_vld_r |-> s0.vld && !s0.acc)
+  else $error("ita_obs_cnt_bank: buffered event not issued");
+  a_evt_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.vld |-> (32'(i_evt.idx) < DEPTH))
+  else $error("ita_obs_cnt_bank: event index %0d out of range %0d", i_evt.idx, DEPTH);
+  // The sweep runs before any unit accepts traffic, so no event arrives during it.
+  a_no_evt_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !i_evt.vld)
+  else $error("ita_obs_cnt_bank: event during the init sweep");
+  a_no_op_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sweep |-> !(s1_r.vld || s2_r.vld || s3_r.vld || buf_vld_r))
+  else $error("ita_obs_cnt_bank: pipeline busy during the init sweep");
+  a_acc_idx_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_go |-> (32'(i_acc_idx) < DEPTH))
+  else $error("ita_obs_cnt_bank: access index out of range");
+  a_go_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_go |-> o_acc_ready)
+  else $error("ita_obs_cnt_bank: access issued while the bank is not ready");
+
+endmodule : ita_obs_cnt_bank

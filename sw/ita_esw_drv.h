@@ -1,0 +1,86 @@
+/*
+ * ita_esw_drv.h: small driver of the Itasca-ESW control slave.
+ *
+ * The driver reaches the block only through two callbacks given by the platform: a 32-bit
+ * register read and a 32-bit register write at a byte address of the AXI4-Lite slave. Each
+ * returns 0 for an OKAY response and non-zero for SLVERR (or a bus failure). No function
+ * here allocates memory or keeps state beyond the handle.
+ */
+#ifndef ITA_ESW_DRV_H
+#define ITA_ESW_DRV_H
+
+#include <stdint.h>
+
+#include "ita_esw_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef int (*ita_reg_read_fn)(void *ctx, uint32_t addr, uint32_t *data);
+typedef int (*ita_reg_write_fn)(void *ctx, uint32_t addr, uint32_t data);
+
+typedef struct {
+  ita_reg_read_fn rd;
+  ita_reg_write_fn wr;
+  void *ctx;
+} ita_dev_t;
+
+/* Return codes */
+#define ITA_OK          0  /* done */
+#define ITA_ERR_BUS     -1 /* a register access answered SLVERR */
+#define ITA_ERR_TIMEOUT -2 /* the table access timed out (TA_STATUS.TIMEOUT) */
+#define ITA_ERR_TABLE   -3 /* the unit rejected the access (TA_STATUS.ERR) */
+#define ITA_ERR_ID      -4 /* the ID register does not hold ITA_ID_VALUE */
+#define ITA_ERR_POLL    -5 /* a polled condition did not come within the given polls */
+#define ITA_ERR_ARG     -6 /* an argument is out of range */
+
+/* A 64-bit packet and byte counter pair as read from a counter table. */
+typedef struct {
+  uint64_t packets;
+  uint64_t bytes;
+} ita_cnt_t;
+
+void ita_dev_init(ita_dev_t *dev, ita_reg_read_fn rd, ita_reg_write_fn wr, void *ctx);
+int ita_reg_read(const ita_dev_t *dev, uint32_t addr, uint32_t *data);
+int ita_reg_write(const ita_dev_t *dev, uint32_t addr, uint32_t data);
+
+/* Checks ITA_REG_ID, then polls STATUS.INIT_DONE at most max_polls times. */
+int ita_probe(const ita_dev_t *dev, unsigned max_polls);
+
+/* Reads the 64-bit timestamp (TS_LO first, which captures TS_HI). */
+int ita_timestamp(const ita_dev_t *dev, uint64_t *ts);
+
+/* Sets the table-access timeout in core cycles. */
+int ita_table_timeout(const ita_dev_t *dev, uint32_t cycles);
+
+/* Indirect table access through the window; data holds 4 words, least significant first. */
+int ita_table_read(const ita_dev_t *dev, uint32_t table, uint32_t index, int clear,
+                   uint32_t data[ITA_TA_DATA_WORDS]);
+int ita_table_write(const ita_dev_t *dev, uint32_t table, uint32_t index,
+                    const uint32_t data[ITA_TA_DATA_WORDS]);
+
+/* Counter reads; clear != 0 reads and clears the counter atomically. */
+int ita_counter_read(const ita_dev_t *dev, uint32_t table, uint32_t index, int clear,
+                     ita_cnt_t *cnt);
+int ita_port_counter(const ita_dev_t *dev, unsigned dir, unsigned port, int clear,
+                     ita_cnt_t *cnt);
+int ita_queue_counter(const ita_dev_t *dev, unsigned kind, unsigned qid, int clear,
+                      ita_cnt_t *cnt);
+int ita_drop_counter(const ita_dev_t *dev, unsigned reason, int clear, ita_cnt_t *cnt);
+
+/* Port configuration */
+int ita_port_enable(const ita_dev_t *dev, unsigned port, int rx_en, int tx_en);
+int ita_port_max_len(const ita_dev_t *dev, unsigned port, uint32_t bytes);
+int ita_router_mac(const ita_dev_t *dev, uint64_t mac);
+
+/* Interrupts: read and clear the sticky status, set the mask (1 = masked). */
+int ita_irq_status(const ita_dev_t *dev, uint32_t *status);
+int ita_irq_clear(const ita_dev_t *dev, uint32_t bits);
+int ita_irq_mask(const ita_dev_t *dev, uint32_t mask);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* ITA_ESW_DRV_H */

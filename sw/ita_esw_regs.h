@@ -1,0 +1,198 @@
+/*
+ * ita_esw_regs.h: register map of the Itasca-ESW AXI4-Lite control slave.
+ *
+ * Byte addresses in a 16-bit address space, 32-bit registers, word aligned. An address not
+ * listed here is unmapped: a read returns 0 with SLVERR, a write is ignored with SLVERR.
+ * Hand-written and kept in step with the register package of the RTL (ita_regs_pkg) and the
+ * table ids, drop reasons and interrupt bits of the interface package (ita_pkg); the
+ * specification chapter "Registers" describes every register and field.
+ */
+#ifndef ITA_ESW_REGS_H
+#define ITA_ESW_REGS_H
+
+/* ---------------------------------------------------------------------------------------- */
+/* Global block                                                                             */
+/* ---------------------------------------------------------------------------------------- */
+#define ITA_REG_ID                 0x0000u /* RO  identification */
+#define ITA_REG_VERSION            0x0004u /* RO  {major, minor} */
+#define ITA_REG_CONFIG0            0x0008u /* RO  ports, lanes, queues, CPU port */
+#define ITA_REG_CONFIG1            0x000Cu /* RO  cells, largest frame */
+#define ITA_REG_CONFIG2            0x0010u /* RO  packet descriptors, total queues */
+#define ITA_REG_STATUS             0x0014u /* RO  init done */
+#define ITA_REG_SCRATCH            0x0018u /* RW  no function */
+#define ITA_REG_TS_LO              0x0020u /* RO  timestamp bits 31:0 (captures TS_HI) */
+#define ITA_REG_TS_HI              0x0024u /* RO  timestamp bits 63:32 as captured */
+#define ITA_REG_ROUTER_MAC_LO      0x0030u /* RW  router MAC bits 31:0 */
+#define ITA_REG_ROUTER_MAC_HI      0x0034u /* RW  router MAC bits 47:32, commits */
+
+#define ITA_ID_VALUE               0x49544553u /* ASCII "ITES" */
+#define ITA_VERSION_MAJOR          1u
+#define ITA_VERSION_MINOR          0u
+#define ITA_VERSION_MINOR_SHIFT    0u
+#define ITA_VERSION_MINOR_MASK     0xFFFFu
+#define ITA_VERSION_MAJOR_SHIFT    16u
+#define ITA_VERSION_MAJOR_MASK     0xFFFFu
+
+#define ITA_CONFIG0_PORTS_SHIFT    0u
+#define ITA_CONFIG0_PORTS_MASK     0xFFu
+#define ITA_CONFIG0_LANES_SHIFT    8u
+#define ITA_CONFIG0_LANES_MASK     0xFFu
+#define ITA_CONFIG0_QUEUES_SHIFT   16u
+#define ITA_CONFIG0_QUEUES_MASK    0xFFu
+#define ITA_CONFIG0_CPU_PORT_SHIFT 24u
+#define ITA_CONFIG0_CPU_PORT_MASK  0xFFu
+
+#define ITA_CONFIG1_CELLS_SHIFT     0u
+#define ITA_CONFIG1_CELLS_MASK      0xFFFFu
+#define ITA_CONFIG1_MAX_FRAME_SHIFT 16u
+#define ITA_CONFIG1_MAX_FRAME_MASK  0xFFFFu
+
+#define ITA_CONFIG2_PDS_SHIFT          0u
+#define ITA_CONFIG2_PDS_MASK           0xFFFFu
+#define ITA_CONFIG2_TOTAL_QUEUES_SHIFT 16u
+#define ITA_CONFIG2_TOTAL_QUEUES_MASK  0xFFFFu
+
+#define ITA_STATUS_INIT_DONE       (1u << 0)
+
+#define ITA_ROUTER_MAC_HI_MASK     0xFFFFu
+
+/* ---------------------------------------------------------------------------------------- */
+/* Table-access window                                                                      */
+/* ---------------------------------------------------------------------------------------- */
+#define ITA_REG_TA_CTRL            0x0100u /* RW  a write starts an access */
+#define ITA_REG_TA_INDEX           0x0104u /* RW  entry index */
+#define ITA_REG_TA_TIMEOUT         0x0108u /* RW  timeout in core cycles */
+#define ITA_REG_TA_STATUS          0x010Cu /* RO  outcome of the last access */
+#define ITA_REG_TA_WDATA(i)        (0x0110u + 4u * (unsigned)(i)) /* RW  i = 0..3, LSW first */
+#define ITA_REG_TA_RDATA(i)        (0x0120u + 4u * (unsigned)(i)) /* RO  i = 0..3, LSW first */
+#define ITA_TA_DATA_WORDS          4u
+
+#define ITA_TA_CTRL_TABLE_SHIFT    0u
+#define ITA_TA_CTRL_TABLE_MASK     0xFFu
+#define ITA_TA_CTRL_WR             (1u << 8)
+#define ITA_TA_CTRL_CLR            (1u << 9)
+#define ITA_TA_CTRL_IMPL_MASK      0x3FFu
+#define ITA_TA_INDEX_MASK          0xFFFFFu
+#define ITA_TA_TIMEOUT_MASK        0xFFFFFFu
+#define ITA_TA_TIMEOUT_RESET       4096u
+#define ITA_TA_STATUS_DONE         (1u << 0)
+#define ITA_TA_STATUS_ERR          (1u << 1)
+#define ITA_TA_STATUS_TIMEOUT      (1u << 2)
+#define ITA_TA_STATUS_TAG_SHIFT    8u
+#define ITA_TA_STATUS_TAG_MASK     0xFu
+
+/* Table ids (TA_CTRL.TABLE), as ita_pkg::table_id_e */
+#define ITA_TBL_NONE               0x00u
+#define ITA_TBL_ING_PORT           0x01u
+#define ITA_TBL_EM_BUCKET0         0x10u
+#define ITA_TBL_EM_BUCKET1         0x11u
+#define ITA_TBL_EM_CAM             0x12u
+#define ITA_TBL_LPM_NODE           0x20u
+#define ITA_TBL_LPM_ROOT           0x21u
+#define ITA_TBL_RSV_VLAN           0x30u
+#define ITA_TBL_RSV_PORT           0x31u
+#define ITA_TBL_RSV_PCP_MAP        0x32u
+#define ITA_TBL_RSV_DSCP_MAP       0x33u
+#define ITA_TBL_RSV_NHOP           0x34u
+#define ITA_TBL_RSV_GROUP          0x35u
+#define ITA_TBL_MCR_LIST           0x40u
+#define ITA_TBL_BM_CELL            0x50u
+#define ITA_TBL_BM_LINK            0x51u
+#define ITA_TBL_BM_STATUS          0x52u
+#define ITA_TBL_QM_QUEUE           0x60u
+#define ITA_TBL_QM_PD              0x61u
+#define ITA_TBL_SCH_QUEUE          0x70u
+#define ITA_TBL_SCH_PORT           0x71u
+#define ITA_TBL_PED_NHOP           0x80u
+#define ITA_TBL_OBS_PORT_CNT       0x90u
+#define ITA_TBL_OBS_Q_CNT          0x91u
+#define ITA_TBL_OBS_DROP_CNT       0x92u
+
+/* Counter tables: index layout; data = {bytes[63:0], packets[63:0]}, packets in words 0-1 */
+#define ITA_OBS_PORT_IDX(dir, port) ((((unsigned)(dir) & 1u) << 4) | ((unsigned)(port) & 0xFu))
+#define ITA_OBS_Q_IDX(kind, qid)    ((((unsigned)(kind) & 3u) << 7) | ((unsigned)(qid) & 0x7Fu))
+#define ITA_OBS_DROP_IDX(reason)    ((unsigned)(reason) & 0x1Fu)
+#define ITA_PCNT_RX                0u
+#define ITA_PCNT_TX                1u
+#define ITA_QCNT_ENQ               0u
+#define ITA_QCNT_DEQ               1u
+#define ITA_QCNT_DROP              2u
+#define ITA_NUM_DROP_REASONS       32u
+
+/* Drop reasons, as ita_pkg::drop_reason_e */
+#define ITA_DROP_NONE              0u
+#define ITA_DROP_ING_OVERFLOW      1u
+#define ITA_DROP_RUNT              2u
+#define ITA_DROP_OVERSIZE          3u
+#define ITA_DROP_MAC_ERROR         4u
+#define ITA_DROP_RX_DISABLED       5u
+#define ITA_DROP_MALFORMED         6u
+#define ITA_DROP_UNKNOWN_VLAN      7u
+#define ITA_DROP_VLAN_FILTER       8u
+#define ITA_DROP_SAME_PORT         9u
+#define ITA_DROP_DISCARD_ENTRY     10u
+#define ITA_DROP_NO_ROUTE          11u
+#define ITA_DROP_TTL_EXPIRED       12u
+#define ITA_DROP_ADMISSION         13u
+#define ITA_DROP_BUF_EXHAUSTED     14u
+#define ITA_DROP_NO_DESCRIPTOR     15u
+#define ITA_DROP_EMPTY_GROUP       16u
+#define ITA_DROP_REPLICATION       17u
+#define ITA_DROP_ROUTING           18u
+#define ITA_DROP_TX_DISABLED       19u
+#define ITA_DROP_INJECT_HEADER     20u
+#define ITA_DROP_SRC_DISCARD       21u
+
+/* ---------------------------------------------------------------------------------------- */
+/* Interrupts: event bits, the same positions in every interrupt register                   */
+/* ---------------------------------------------------------------------------------------- */
+#define ITA_REG_IRQ_SUMMARY        0x0200u /* RO  one bit per unit, bit 31 any */
+#define ITA_REG_IRQ_STATUS         0x0204u /* W1C sticky event bits */
+#define ITA_REG_IRQ_MASK           0x0208u /* RW  1 = masked */
+#define ITA_REG_IRQ_PENDING        0x020Cu /* RO  STATUS and not MASK */
+#define ITA_REG_IRQ_SET            0x0210u /* WO  1 sets the status bit (test) */
+#define ITA_REG_IRQ_UNIT_STATUS(u) (0x0280u + 8u * (unsigned)(u)) /* W1C unit's bits only */
+#define ITA_REG_IRQ_UNIT_MASK(u)   (0x0284u + 8u * (unsigned)(u)) /* RW  unit's bits only */
+
+#define ITA_IRQ_MASK_RESET         0xFFFFFFFFu
+#define ITA_IRQ_SUMMARY_ANY        (1u << 31)
+
+#define ITA_IRQ_ING_DROP           (1u << 0)
+#define ITA_IRQ_PRS_MALFORMED      (1u << 1)
+#define ITA_IRQ_BM_EXHAUSTED       (1u << 2)
+#define ITA_IRQ_BM_NO_PD           (1u << 3)
+#define ITA_IRQ_TA_TIMEOUT         (1u << 4)
+#define ITA_IRQ_INIT_DONE          (1u << 5)
+#define ITA_IRQ_PED_UNDERRUN       (1u << 6)
+#define ITA_IRQ_RSV_TRAP           (1u << 7)
+
+/* Units, as they index the per-unit registers and the summary bits */
+#define ITA_IRQ_UNIT_CTL           0u
+#define ITA_IRQ_UNIT_ING           1u
+#define ITA_IRQ_UNIT_PRS           2u
+#define ITA_IRQ_UNIT_RSV           3u
+#define ITA_IRQ_UNIT_BM            4u
+#define ITA_IRQ_UNIT_PED           5u
+#define ITA_NUM_IRQ_UNITS          6u
+
+#define ITA_IRQ_BITS_CTL           (ITA_IRQ_TA_TIMEOUT | ITA_IRQ_INIT_DONE)
+#define ITA_IRQ_BITS_ING           (ITA_IRQ_ING_DROP)
+#define ITA_IRQ_BITS_PRS           (ITA_IRQ_PRS_MALFORMED)
+#define ITA_IRQ_BITS_RSV           (ITA_IRQ_RSV_TRAP)
+#define ITA_IRQ_BITS_BM            (ITA_IRQ_BM_EXHAUSTED | ITA_IRQ_BM_NO_PD)
+#define ITA_IRQ_BITS_PED           (ITA_IRQ_PED_UNDERRUN)
+
+/* ---------------------------------------------------------------------------------------- */
+/* Per-port block, MAC ports 0 to PORTS-1 (CONFIG0.PORTS)                                   */
+/* ---------------------------------------------------------------------------------------- */
+#define ITA_REG_PORT_BASE          0x1000u
+#define ITA_REG_PORT_STRIDE        0x0010u
+#define ITA_REG_PORT_CTRL(p)       (0x1000u + 0x10u * (unsigned)(p)) /* RW */
+#define ITA_REG_PORT_MAX_LEN(p)    (0x1004u + 0x10u * (unsigned)(p)) /* RW */
+
+#define ITA_PORT_CTRL_RX_EN        (1u << 0)
+#define ITA_PORT_CTRL_TX_EN        (1u << 1)
+#define ITA_PORT_CTRL_RESET        0x3u
+#define ITA_PORT_MAX_LEN_MASK      0x3FFFu /* reset CONFIG1.MAX_FRAME, writes saturate there */
+
+#endif /* ITA_ESW_REGS_H */
