@@ -31,7 +31,9 @@ Function
   holds one credit per entry; ``o_res_credit`` returns one when a descriptor leaves the FIFO.
   Frames arrive in the same order; there are no tags. The join takes the oldest written frame
   and the oldest descriptor together and asserts that they belong together: the descriptor's
-  source port equals the frame's (from its start-of-frame metadata), and for a frame without
+  source port equals the port the frame acts as (from its start-of-frame metadata: the
+  source port, or for a pipeline-inject frame the ingress port its inject header names, as in
+  the resolver's descriptor), and for a frame without
   error mark the descriptor's length equals the length counted from the words.
 * **Realignment.** A frame may start on any 8-byte lane of a core word and share a word with
   the previous frame's tail. Cell word k of a frame that starts on lane L is lanes L..NL-1 of

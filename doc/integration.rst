@@ -58,7 +58,11 @@ Resets
 
 Each domain's reset input is synchronized inside by ``ita_reset_sync`` (asynchronous
 assertion, release after two clock edges). The resets may be asserted and released in any
-order and at any time; traffic may run. Software waits for the init-done status bit before it
+order and at any time; traffic may run. Each reset input must be held low for at least two
+cycles of the slowest clock of the block (``ctrl_clk``: 10 ns at 200 MHz): a reset of one side
+of a clock-domain crossing also resets the other side, and both sides must clear their
+pointers before either leaves reset. A shorter pulse can leave a crossing FIFO with stale
+pointers. Software waits for the init-done status bit before it
 programs tables; frames that arrive before it are dropped and counted.
 
 File lists

@@ -9,3 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv"
 // "queue" is the domain term for an egress queue field; Verilator only notes that the word
 // is also a C++ library name, which its generated model renames safely.
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/ita_pkg.sv" -match "*queue*"
+// A domain's synchronized reset also asserts, asynchronously, the reset synchronizers of the
+// domains coupled to it (a reset of either side of a crossing resets both); the output of one
+// ita_reset_sync feeding the asynchronous input of another is that designed coupling.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/ita_reset_sync.sv"

@@ -54,6 +54,7 @@ module ita_bm_align
   logic            emitted_r;  // the frame gave a cell word already
   len_t            len_r;  // bytes of the frame before the current word
   port_t           src_r;
+  port_t           sop_port;
   lanes_t          carry_r;  // previous input word of the frame
 
   // Decoded input word
@@ -128,15 +129,19 @@ module ita_bm_align
     base       = cont ? '0 : len_t'({sop_lane, 3'b000});
     word_bytes = top - base;
   end
-  assign frame_len  = (cont ? len_r : '0) + word_bytes;
+  assign frame_len = (cont ? len_r : '0) + word_bytes;
+  // The port the frame acts as, as the resolver defines the descriptor's source port: a
+  // pipeline-inject frame acts as the ingress port its inject header names.
+  assign sop_port   = (i_ctl.meta.inj_mode == INJ_PIPELINE) ? i_ctl.meta.inj_port :
+      i_ctl.meta.src_port;
 
-  assign o_cw_vld   = i_vld && i_en && emit;
-  assign o_cw_data  = CFG.CORE_W'(funnel_out);
+  assign o_cw_vld = i_vld && i_en && emit;
+  assign o_cw_data = CFG.CORE_W'(funnel_out);
   assign o_cw_first = cont ? !emitted_r : 1'b1;
-  assign o_cw_last  = flush_r || (cont ? (eop && !need_flush) : eop);
+  assign o_cw_last = flush_r || (cont ? (eop && !need_flush) : eop);
   always_comb begin
     o_cw_info.len       = frame_len;
-    o_cw_info.src_port  = cont ? src_r : i_ctl.meta.src_port;
+    o_cw_info.src_port  = cont ? src_r : sop_port;
     o_cw_info.err       = i_ctl.err;
     o_cw_info.err_trunc = i_ctl.err_trunc;
   end
@@ -178,7 +183,7 @@ module ita_bm_align
         len_r <= frame_len;
       end else if (sop) begin
         len_r <= len_t'(CB) - len_t'({sop_lane, 3'b000});
-        src_r <= i_ctl.meta.src_port;
+        src_r <= sop_port;
       end
     end
   end

@@ -11,8 +11,11 @@
 // committed pointer by many entries at once, which gray code cannot carry, so a crossing
 // pointer follows the committed one by at most one entry per write cycle.
 // Latency: a committed entry is visible 3 to 4 read cycles after it crossed; o_wfree and
-// o_rlevel are conservative by the same delay.
-// Reset: either side's reset also resets the other side; the FIFO comes out empty.
+// o_rlevel are conservative by the same delay. o_rlevel counts the output register too, so a
+// full FIFO whose output register holds an entry shows 2**AW + 1.
+// Reset: either side's reset also resets the other side; the FIFO comes out empty. Each
+// reset input must stay low for at least two cycles of the slower clock, so that both
+// sides have cleared their pointers before either side leaves reset.
 module ita_async_fifo #(
     parameter int unsigned W = 32,
     parameter int unsigned AW = 4,
@@ -218,7 +221,9 @@ module ita_async_fifo #(
   else $error("ita_async_fifo: occupancy above depth");
 
   a_cross_steps_one :
-  assert property (@(posedge i_wclk) disable iff (!wrst_n) (cross_r == $past(
+  assert property (@(posedge i_wclk) disable iff (!wrst_n) $past(
+      wrst_n
+  ) |-> (cross_r == $past(
       cross_r
   )) || (cross_r == $past(
       cross_r
@@ -233,7 +238,7 @@ module ita_async_fifo #(
   else $error("ita_async_fifo: output changed while not taken");
 
   a_level_in_range :
-  assert property (@(posedge i_rclk) disable iff (!rrst_n) o_rlevel <= DEPTH_P)
+  assert property (@(posedge i_rclk) disable iff (!rrst_n) o_rlevel <= DEPTH_P + 1'b1)
   else $error("ita_async_fifo: read level above depth");
 
 endmodule : ita_async_fifo

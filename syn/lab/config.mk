@@ -10,7 +10,7 @@ export VERILOG_DEFINES = -DITA_ASAP7 -DSYNTHESIS
 export SDC_FILE = $(ITA_ROOT)/syn/ita_esw.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_SLANG_ARGS = --ignore-assertions
+# The flow already reads with --ignore-assertions (concurrent assertions are for simulation).
 export ADDER_MAP_FILE :=
 
 # The platform's RAM macros that the RAM map uses.
