@@ -41,13 +41,22 @@ Both hashes are pure XOR trees of the 60 key bits (no adds). ``h_t(key)`` is com
 1. The key as a 60-bit vector ``{vid[11:0], mac[47:0]}`` (VID in bits 59:48).
 2. The CRC-16 remainder of the key, most significant bit (bit 59) first, initial remainder 0,
    no reflection, no final XOR: for each key bit ``b`` from 59 down to 0,
-   ``fb = crc[15] ^ b; crc = (crc << 1) ^ (fb ? POLY : 0)``. Table 0 uses ``POLY = 0x1021``
-   (x^16 + x^12 + x^5 + 1), table 1 uses ``POLY = 0x8005`` (x^16 + x^15 + x^2 + 1).
+   ``fb = crc[15] ^ b; crc = (crc << 1) ^ (fb ? POLY : 0)``. Table 0 uses ``POLY = 0x8BB7``
+   (the CRC-16/T10-DIF generator, x^16 + x^15 + x^11 + x^9 + x^8 + x^7 + x^5 + x^4 + x^2 + x
+   + 1), table 1 uses ``POLY = 0x755B`` (the CRC-16/OPENSAFETY-B generator, x^16 + x^14 +
+   x^13 + x^12 + x^10 + x^8 + x^6 + x^4 + x^3 + x + 1).
 3. Folded to the bucket index width ``BW = log2(CFG.MAC_BUCKETS)``: bucket bit ``i`` is the XOR
    of remainder bits ``j`` (0 to 15) with ``j mod BW == i``.
 
 Two keys that collide in one table seldom collide in the other, so a full bucket in table 0
-still leaves room in table 1 and then the CAM. ``ita_em_pkg::em_hash`` is the implementation.
+still leaves room in table 1 and then the CAM. The polynomials were chosen for these
+properties of the folded hashes, computed over GF(2) for both shipped bucket widths (11 and 3
+bits): each polynomial has an odd number of terms, so neither has the factor x + 1 (with it,
+the parity of the bucket index equals the key's parity in both tables and double collisions
+double); each hash maps the 12 VID bits, and the low 12 and 24 MAC bits, onto the full bucket
+index (rank 11 and 3), so one MAC present in every VLAN spreads over every bucket; the two
+hashes together have rank 12 on the VID bits, so no two keys that differ only in the VID share
+a bucket in both tables. ``ita_em_pkg::em_hash`` is the implementation.
 
 Interfaces
 ----------
@@ -104,8 +113,8 @@ Interfaces
      - out
      - init sweep finished (stays high until reset)
 
-The maintenance ports are for the learning and aging engines of a later milestone; until they
-exist the top ties their valid inputs low. Their ready signals depend only on internal state.
+The maintenance ports are for the learning and aging engines, which are not built yet; until
+they exist the top ties their valid inputs low. Their ready signals depend only on internal state.
 
 Pipeline and latency
 --------------------
@@ -304,13 +313,13 @@ Checks run
   and hit-bit writes, against a model of the ordering rules above; both configurations,
   30,000 to 40,000 cycles, four seeds: every lookup result, read, hit bit and maintenance read
   matched. Removing either forwarding path, or the CAM's write-applied compare, made it fail.
-* The unit testbench of EM is written separately from this chapter; its results are in the
-  test plan.
+* The unit testbench of EM is written separately from this chapter; its runs and results are
+  in the test plan's exact-match chapter.
 
 Known limitations
 -----------------
 
-* No learning, learn queue or aging sweeper yet (a later milestone); the maintenance ports
+* No learning, learn queue or aging sweeper yet; the maintenance ports
   are their attachment points. The learn engine's re-check of a key will need either the
   source result of the packet that caused the learn event (it carries ``where`` and ``loc``)
   plus maintenance reads of the two candidate buckets, or a CAM key search that this release
@@ -318,5 +327,3 @@ Known limitations
 * A maintenance hit-bit write waits while lookups set hit bits every cycle (ready low); at
   line rate such cycles are at most about six in ten, but a long full-rate burst delays it.
 * A table-access write leaves the hit bit of the replaced entry as it was.
-* ``o_ta_stall`` does nothing until the top routes it to the parser input; without it a
-  bucket read waits for the first idle lookup slot.

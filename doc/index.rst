@@ -26,3 +26,4 @@ it says so.
    verification
    testplan_front
    testplan_top
+   testplan_em

@@ -308,6 +308,5 @@ Known limitations
 * Replication: flood, group destinations and mirror copies are dropped with
   ``DROP_REPLICATION``; the group table (``TBL_RSV_GROUP``) comes with the replicator.
 * No egress VLAN membership filter, no copy-to-CPU source.
-* ``o_ta_stall`` does nothing until the top routes it to the parser input.
 * MAC addresses are compared with ``mac_t`` bit 47:40 as the first byte on the wire (the
   reserved-multicast prefix depends on it).

@@ -17,8 +17,11 @@ package ita_em_pkg;
   localparam int unsigned EM_LOC_W = 16;  // width of em_result_t.loc
 
   // Generator polynomials (x^16 term implied), not reflected, initial remainder zero.
-  localparam logic [15:0] EM_POLY0 = 16'h1021;  // x^16 + x^12 + x^5 + 1
-  localparam logic [15:0] EM_POLY1 = 16'h8005;  // x^16 + x^15 + x^2 + 1
+  // Both have an odd number of terms (no factor x + 1), and after the fold each has full rank
+  // on the 12 VID bits and on the low MAC bits at both shipped bucket widths, and the two
+  // together have rank 12 on the VID bits (no VID difference collides in both tables).
+  localparam logic [15:0] EM_POLY0 = 16'h8BB7;  // CRC-16/T10-DIF
+  localparam logic [15:0] EM_POLY1 = 16'h755B;  // CRC-16/OPENSAFETY-B
 
   // Table select of a maintenance access and of em_result_t.where.
   typedef enum logic [1:0] {
