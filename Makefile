@@ -29,8 +29,8 @@ CFG_lab := ita_cfg_pkg::CFG_LAB
 RTL_F := rtl/ita_esw.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab corpus corpus-check clean \
-  synth synth-lab pnr
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal corpus corpus-check \
+  clean synth synth-lab pnr
 all: lint test elab
 
 # ---------------------------------------------------------------------------------------------
@@ -118,6 +118,12 @@ test:
 
 .PHONY: test-run
 test-run: $(TEST_RESULTS)
+
+# ---------------------------------------------------------------------------------------------
+# formal: SymbiYosys proofs of the small control cells (dv/formal); every task must end PASS
+# ---------------------------------------------------------------------------------------------
+formal:
+	dv/formal/run_formal.sh $(BUILD)
 
 # ---------------------------------------------------------------------------------------------
 # corpus: the scapy-built directed cases in tests/cases/

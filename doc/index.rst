@@ -27,3 +27,4 @@ it says so.
    testplan_front
    testplan_top
    testplan_em
+   testplan_ctl

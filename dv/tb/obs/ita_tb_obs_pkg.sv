@@ -1,0 +1,13 @@
+// ita_tb_obs_pkg: classes of the counter engine test (one class per file).
+package ita_tb_obs_pkg;
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+
+  `include "ita_obs_model.svh"
+  `include "ita_obs_test_base.svh"
+  `include "ita_obs_test_random.svh"
+  `include "ita_obs_test_latency.svh"
+  `include "ita_obs_test_err_latency.svh"
+  `include "ita_obs_test_carry.svh"
+  `include "ita_obs_test_starve.svh"
+endpackage : ita_tb_obs_pkg

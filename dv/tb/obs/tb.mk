@@ -1,0 +1,21 @@
+# Counter engine ita_obs alone: events on every source of the event bus, table accesses,
+# counter model written from the chapter "Observability unit: counter engine".
+TB_NAMES += obs
+obs_TOP := ita_tb_obs
+obs_FILES := -F rtl/pkg/pkg.f -F rtl/common/common.f -F rtl/obs/obs.f -F dv/tb/obs/files.f
+obs_CFGS := edge lab
+obs_RUNS := random random2 carry latency err_latency starve
+obs_VFLAGS := --timescale 1ps/1ps
+obs_ARGS_random := +test=random +seed=1 +accesses=1500
+obs_ARGS_random2 := +test=random +seed=21 +accesses=1500
+obs_ARGS_carry := +test=carry +seed=3
+# The documented latencies: answer in cycle 8 without events, at most 26 cycles under full
+# load (CLAIM_WAIT + 10).
+obs_ARGS_latency := +test=latency +seed=4
+# Error answers in the cycle after the request (chapter "Observability unit: counter
+# engine", Access rules); the engine answers in cycle 2 (known issue).
+obs_ARGS_err_latency := +test=err_latency +seed=6
+# Accesses under an event in every cycle on every source for longer than TA_TIMEOUT: the
+# bounded wait of the chapter "Interfaces between units" against the counter engine's known
+# limitation (known issue).
+obs_ARGS_starve := +test=starve +seed=5
