@@ -1,0 +1,5 @@
++incdir+.
+ita_tb_bmqm_if.sv
+ita_tb_bmqm_probe.sv
+ita_tb_bmqm_pkg.sv
+ita_tb_bmqm.sv

@@ -1,0 +1,355 @@
+// ita_bmqm_test_base: base of the BM/QM tests: frame helpers, the table-access checks that
+// run beside the traffic, coverage requirements and the common end of a run (drain, leak
+// check, summary, verdict).
+virtual class ita_bmqm_test_base;
+  ita_bmqm_env env;
+  string       name;
+  int unsigned n_frames;
+  int unsigned next_id        = 0;
+  int unsigned errors         = 0;
+  // Frame mix
+  int unsigned err_pct        = 0;  // frames with an error mark
+  int unsigned drop_pct       = 10;  // frames with an ACT_DROP descriptor
+  int unsigned hot_pct        = 40;  // frames to one of a few hot queues
+  int unsigned long_pct       = 15;  // frames above 1,518 bytes
+  int          hot       [$];
+  int unsigned max_queued     = 6;  // frames handed to the driver ahead
+  // Table access beside the traffic
+  bit          ta_run         = 0;
+  int unsigned n_ta_queue     = 0;
+  int unsigned n_ta_pd        = 0;
+  int unsigned n_ta_cell      = 0;
+  int unsigned n_ta_link      = 0;
+  int unsigned n_ta_err       = 0;
+
+  function new(string name, ita_bmqm_env env, int unsigned n_frames);
+    this.name     = name;
+    this.env      = env;
+    this.n_frames = n_frames;
+    for (int i = 0; i < 3; i++) hot.push_back($urandom_range(0, env.tq - 1));
+  endfunction
+
+  pure virtual task body();
+
+  function void error(string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s: %s", env.vif.cyc, name, msg);
+  endfunction
+
+  // A coverage goal of the test that the run must reach.
+  function void require(bit cond, string what);
+    if (!cond) error({"not reached: ", what});
+    else $display("COVERED %s", what);
+  endfunction
+
+  function int unsigned max_len();
+    return CFG.MAX_FRAME_B;
+  endfunction
+
+  function int unsigned rand_len();
+    int unsigned r;
+    int unsigned k;
+    r = $urandom_range(0, 99);
+    if (r < 35) return $urandom_range(60, 128);
+    if (r < 55) begin
+      // around a multiple of the cell size
+      k = $urandom_range(1, (max_len() / CELL_B < 24) ? max_len() / CELL_B : 24);
+      return $urandom_range(
+          (k * CELL_B - 1 < 60) ? 60 : k * CELL_B - 1,
+          (k * CELL_B + 1 > max_len()) ? max_len() : k * CELL_B + 1
+      );
+    end
+    if (r < 100 - long_pct) return $urandom_range(129, 1518);
+    return $urandom_range(1519, max_len());
+  endfunction
+
+  function void set_forward(ita_bmqm_frame f, int q);
+    f.desc.action    = ACT_FORWARD;
+    f.desc.dst_port  = port_t'(q >> $clog2(env.nq));
+    f.desc.dst_queue = queue_t'(q & (env.nq - 1));
+  endfunction
+
+  function drop_reason_e rand_reason();
+    drop_reason_e list[$] = '{
+        DROP_MALFORMED,
+        DROP_UNKNOWN_VLAN,
+        DROP_VLAN_FILTER,
+        DROP_SAME_PORT,
+        DROP_DISCARD_ENTRY,
+        DROP_NO_ROUTE,
+        DROP_TTL_EXPIRED,
+        DROP_EMPTY_GROUP,
+        DROP_ROUTING,
+        DROP_INJECT_HEADER,
+        DROP_SRC_DISCARD
+    };
+    return list[$urandom_range(0, list.size()-1)];
+  endfunction
+
+  function void set_drop(ita_bmqm_frame f);
+    f.desc.action      = ACT_DROP;
+    f.desc.drop_reason = rand_reason();
+  endfunction
+
+  // Error mark on the last word. The descriptor's length need not match an errored frame.
+  function void set_err(ita_bmqm_frame f, bit trunc);
+    f.err       = 1;
+    f.err_trunc = trunc;
+    if ($urandom_range(0, 3) == 0) f.desc.len = len_t'($urandom);
+  endfunction
+
+  function int rand_queue();
+    if ($urandom_range(0, 99) < hot_pct) return hot[$urandom_range(0, hot.size()-1)];
+    return $urandom_range(0, env.tq - 1);
+  endfunction
+
+  // A random frame of the test's mix; a plain one is forwarded without an error mark.
+  function ita_bmqm_frame new_frame(int len = -1, bit plain = 0);
+    ita_bmqm_frame f;
+    int unsigned   r;
+    f = new(next_id++, (len < 0) ? rand_len() : len);
+    f.set_src($urandom_range(0, CFG.NPORTS));
+    set_forward(f, rand_queue());
+    if (!plain && ($urandom_range(0, 99) < drop_pct)) set_drop(f);
+    if (!plain && ($urandom_range(0, 99) < err_pct)) set_err(f, $urandom_range(0, 1));
+    r = $urandom_range(0, 99);
+    f.desc_delay = (r < 20) ? 0 : (r < 85) ? $urandom_range(1, 40) : $urandom_range(41, 300);
+    return f;
+  endfunction
+
+  // Hand a frame to the driver, keeping only a few queued ahead.
+  task send(ita_bmqm_frame f);
+    while (env.drv.todo.size() >= max_queued) @(posedge env.vif.clk);
+    env.drv.todo.push_back(f);
+  endtask
+
+  task send_random(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) send(new_frame());
+  endtask
+
+  // Wait until the model holds no frame waiting for admission.
+  task wait_admitted(longint limit = 500000);
+    longint t0;
+    t0 = env.vif.cyc;
+    while (!env.drv.idle() || env.sb.adm_q.size() != 0) begin
+      @(posedge env.vif.clk);
+      if (env.vif.cyc - t0 > limit) begin
+        error("frames not admitted");
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Table access beside the traffic
+  // ---------------------------------------------------------------------------------------
+  task ta_background();
+    while (ta_run) begin
+      env.wait_cycles($urandom_range(30, 300));
+      if (!ta_run) break;
+      case ($urandom_range(
+          0, 9
+      ))
+        0: ta_status();
+        1: ta_errors();
+        default: ta_queue_walk();
+      endcase
+    end
+  endtask
+
+  task ta_status();
+    ita_bmqm_ta_item           it;
+    ita_bm_pkg::bm_ta_status_t s;
+    it = new(TBL_BM_STATUS, 0);
+    env.ta_access(it);
+    s = ita_bm_pkg::bm_ta_status_t'(it.rdata);
+    if (it.err || !s.init_done || (s.free_bank0 > env.ncells / 2) ||
+        (s.free_bank1 > env.ncells / 2) || (s.rsvd != 0)) begin
+      error($sformatf(
+            "TBL_BM_STATUS err %0d free %0d/%0d init %0d",
+            it.err,
+            s.free_bank0,
+            s.free_bank1,
+            s.init_done
+            ));
+    end
+  endtask
+
+  // Accesses that must answer err = 1, and one to a table neither unit owns.
+  task ta_errors();
+    ita_bmqm_ta_item it;
+    ita_bmqm_ta_item l  [$];
+    it = new(TBL_QM_QUEUE, env.tq);
+    l.push_back(it);
+    it = new(TBL_QM_PD, env.npds);
+    l.push_back(it);
+    it = new(TBL_QM_QUEUE, 0, 1, '1);
+    l.push_back(it);
+    it = new(TBL_QM_PD, 0, 1, '1);
+    l.push_back(it);
+    it = new(TBL_BM_STATUS, 1);
+    l.push_back(it);
+    it = new(TBL_BM_STATUS, 0, 1, '1);
+    l.push_back(it);
+    it = new(TBL_BM_CELL, 4 * env.ncells);
+    l.push_back(it);
+    it = new(TBL_BM_LINK, env.ncells);
+    l.push_back(it);
+    it = l[$urandom_range(0, l.size()-1)];
+    env.ta_access(it);
+    if (!it.err)
+      error($sformatf(
+            "%s index %0d wr %0d answered without err", it.table_id.name(), it.index, it.wr));
+    n_ta_err++;
+    if ($urandom_range(0, 3) == 0) begin
+      it = new(TBL_EM_CAM, 0);
+      env.ta_access(it);  // the master fails it if BM or QM answers
+    end
+  endtask
+
+  // Lock a queue that holds frames, read its TBL_QM_QUEUE entry and the descriptors it points
+  // to (TBL_QM_PD), and the first frame's cells and link (TBL_BM_CELL, TBL_BM_LINK).
+  task ta_queue_walk();
+    int                       cand  [$];
+    int                       q;
+    ita_bmqm_ta_item          it;
+    ita_qm_pkg::qm_ta_queue_t qe;
+    ita_bmqm_frame            c     [$];
+    int unsigned              cells;
+    foreach (env.sb.mq[i]) if (env.sb.mq[i].size() > 0 && !env.sched.lock[i]) cand.push_back(i);
+    if (cand.size() == 0 || env.sched.force_q >= 0 || env.sched.burst_q >= 0) return;
+    q = cand[$urandom_range(0, cand.size()-1)];
+    env.sched.lock[q] = 1;
+    env.wait_cycles(4);
+    it = new(TBL_QM_QUEUE, q);
+    env.ta_access(it);
+    qe = ita_qm_pkg::qm_ta_queue_t'(it.rdata);
+    // The response comes two cycles after the access was served from the flops; the flops in
+    // that cycle hold every enqueue of the cycles before it.
+    cells = 0;
+    foreach (env.sb.mq[q][i]) begin
+      if (env.sb.mq[q][i].t_adm < it.t_rsp - 2) begin
+        c.push_back(env.sb.mq[q][i]);
+        cells += env.sb.mq[q][i].ncells();
+      end
+    end
+    n_ta_queue++;
+    if (it.err || (int'(qe.pkts) != c.size()) || (int'(qe.cells) != int'(cells))) begin
+      error($sformatf(
+            "TBL_QM_QUEUE[%0d]: err %0d packets %0d cells %0d, model %0d/%0d",
+            q,
+            it.err,
+            qe.pkts,
+            qe.cells,
+            c.size(),
+            cells
+            ));
+    end else if (c.size() > 0) begin
+      check_pd(qe.head, c[0], (c.size() > 1) ? int'(qe.nhead) : -1);
+      if (c.size() > 1) check_pd(qe.nhead, c[1], -1);
+      check_pd(qe.tail, c[$], -1);
+      check_cells(c[0]);
+    end
+    env.sched.lock[q] = 0;
+  endtask
+
+  task check_pd(pd_ptr_t pd, ita_bmqm_frame f, int nxt);
+    ita_bmqm_ta_item       it;
+    ita_qm_pkg::qm_ta_pd_t d;
+    it = new(TBL_QM_PD, pd);
+    env.ta_access(it);
+    d = ita_qm_pkg::qm_ta_pd_t'(it.rdata);
+    n_ta_pd++;
+    if (it.err || (d.head != f.enq.pkt.head) || (d.ncells != f.enq.pkt.ncells) ||
+        (d.len != len_t'(f.len)) || d.mcast || (d.src_port != f.desc.src_port) ||
+        (d.ts_in != f.desc.ts) || (d.ts_enq != ts_t'(f.t_adm)) || (d.rsvd != 0) ||
+        ((nxt >= 0) && (int'(d.next) != nxt))) begin
+      error({
+            $sformatf(
+                "TBL_QM_PD[%0d] of %s: err %0d head %0d cells %0d len %0d",
+                pd,
+                f.str(),
+                it.err,
+                d.head,
+                d.ncells,
+                d.len
+            ),
+            $sformatf(
+                " port %0d ts %0d/%0d next %0d (expected next %0d)",
+                d.src_port,
+                d.ts_in,
+                d.ts_enq,
+                d.next,
+                nxt
+            )
+            });
+    end
+  endtask
+
+  // A random quarter of the first cell, and for a longer frame the link to its second cell
+  // and a quarter of that one.
+  task check_cells(ita_bmqm_frame f);
+    ita_bmqm_ta_item it;
+    cell_ptr_t       c;
+    c = f.enq.pkt.head;
+    check_quarter(f, c, 0);
+    if (f.ncells() > 1) begin
+      it = new(TBL_BM_LINK, c);
+      env.ta_access(it);
+      n_ta_link++;
+      if (it.err || (it.rdata >> CELL_W) != 0) error("TBL_BM_LINK answered err or high bits");
+      f.exp_next[0] = cell_ptr_t'(it.rdata);
+      check_quarter(f, cell_ptr_t'(it.rdata), 1);
+    end
+  endtask
+
+  task check_quarter(ita_bmqm_frame f, cell_ptr_t c, int unsigned k);
+    ita_bmqm_ta_item it;
+    int unsigned     qt;
+    int unsigned     off;
+    if (32'(c) >= env.ncells) begin
+      error($sformatf("%s: cell pointer %0d out of range", f.str(), c));
+      return;
+    end
+    qt  = $urandom_range(0, 3);
+    off = CELL_B * k + 16 * qt;
+    if (off >= f.len) begin
+      qt  = 0;
+      off = CELL_B * k;
+    end
+    it = new(TBL_BM_CELL, {c, 2'(qt)});
+    env.ta_access(it);
+    n_ta_cell++;
+    if (it.err) error("TBL_BM_CELL read answered err");
+    for (int unsigned i = 0; i < 16 && off + i < f.len; i++) begin
+      if (it.rdata[8*i+:8] != f.data[off+i]) begin
+        error($sformatf(
+              "TBL_BM_CELL {%0d, %0d} of %s: byte %0d = %02h, frame byte %0d = %02h",
+              c,
+              qt,
+              f.str(),
+              i,
+              it.rdata[8*i+:8],
+              off + i,
+              f.data[off+i]
+              ));
+        break;
+      end
+    end
+  endtask
+
+  task run();
+    body();
+    env.drain();
+    env.leak_check("end of run");
+    env.report();
+    $write("SUMMARY table access checks: %0d queue entries, %0d descriptors, ", n_ta_queue,
+           n_ta_pd);
+    $display("%0d cell quarters, %0d links, %0d error answers", n_ta_cell, n_ta_link, n_ta_err);
+    check_goals();
+  endtask
+
+  // Coverage goals of the test, after the run.
+  virtual function void check_goals();
+  endfunction
+endclass : ita_bmqm_test_base

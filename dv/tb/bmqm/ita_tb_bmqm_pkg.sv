@@ -1,0 +1,46 @@
+// ita_tb_bmqm_pkg: environment and tests of the BM/QM testbench (one class per file).
+//
+// CFG is the configuration under test, `ITA_CFG; a build with +define+ITA_TB_NPDS=N gives
+// it N packet descriptors instead (a descriptor pool smaller than the buffer, where the
+// descriptors run out before the cells).
+package ita_tb_bmqm_pkg;
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+
+  function automatic cfg_t tb_cfg();
+    cfg_t c;
+    c = `ITA_CFG;
+`ifdef ITA_TB_NPDS
+    c.NPDS = `ITA_TB_NPDS;
+`endif
+    return c;
+  endfunction
+
+  localparam cfg_t CFG = tb_cfg();
+
+  typedef class ita_bmqm_sb;
+  typedef class ita_bmqm_res;
+  typedef class ita_bmqm_sched;
+  typedef class ita_bmqm_disp;
+  typedef class ita_bmqm_ta_item;
+
+  `include "ita_bmqm_frame.svh"
+  `include "ita_bmqm_word.svh"
+  `include "ita_bmqm_core_drv.svh"
+  `include "ita_bmqm_res.svh"
+  `include "ita_bmqm_sched.svh"
+  `include "ita_bmqm_disp.svh"
+  `include "ita_bmqm_ta_item.svh"
+  `include "ita_bmqm_ta.svh"
+  `include "ita_bmqm_ped_evt.svh"
+  `include "ita_bmqm_sb.svh"
+  `include "ita_bmqm_env.svh"
+  `include "ita_bmqm_test_base.svh"
+  `include "ita_bmqm_test_smoke.svh"
+  `include "ita_bmqm_test_random.svh"
+  `include "ita_bmqm_test_sameq.svh"
+  `include "ita_bmqm_test_exhaust.svh"
+  `include "ita_bmqm_test_errors.svh"
+  `include "ita_bmqm_test_reset.svh"
+  `include "ita_bmqm_test_bank.svh"
+endpackage : ita_tb_bmqm_pkg

@@ -1,0 +1,250 @@
+// ita_tb_bmqm_probe: checks the bank rule of the buffer manager on its bank RAM enables
+// (specification, chapter "Buffer manager", Function and Hazards).
+//
+// Function: every cycle it classifies the accesses of the two one-port banks (cell read, cell
+// write, table access) and checks: a new read goes at once or is queued and then goes in the
+// next cycle; a cell write never takes the bank of a read of the same cycle, except a write
+// held back in the previous cycle that may use only that bank (the new read is then queued);
+// a new cell with no read in the cycle goes to the bank that had more free cells in the
+// previous cycle; a held write goes in the next cycle unless the queued read or a table
+// access takes every bank it may use; a write is held back only when every bank it may use
+// is taken; the further words of a Lab-min cell go to that cell; a table access that takes
+// a bank from the write or from a new read has waited BM_TA_WAIT cycles since its request
+// (an access that has not waited only takes a bank left idle). The writer's request and its
+// new-cell flag, the table access grant and the free counts are taken from the unit; the rest
+// is seen on the RAM ports, the read request and the table-access bus. Violations are counted
+// and the first ones printed.
+// Latency: checks the cycle just ended at each rising edge.
+module ita_tb_bmqm_probe
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+  import ita_bm_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_EDGE
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // Bank RAM ports
+    input  logic         [             1:0] i_bk_ce,
+    input  logic         [             1:0] i_bk_we,
+    input  logic         [baddr_w(CFG)-1:0] i_bk_addr     [2],
+    // Cell read request of the cycle
+    input  cell_rd_req_t                    i_rd_req,
+    // Writer: a cell word wants a bank, and it starts a new cell
+    input  logic                            i_w_req,
+    input  logic                            i_w_new,
+    // Table access granted on a bank
+    input  logic                            i_t_go,
+    input  logic                            i_t_bank,
+    // Free cells per bank
+    input  logic         [   bidx_w(CFG):0] i_fl_count    [2],
+    // Table-access requests (to see when a cell access was asked for)
+    input  ta_req_t                         i_ta_req,
+    // Counters
+    output int unsigned                     o_err,
+    output int unsigned                     o_wr_beside_rd,
+    output int unsigned                     o_held,
+    output int unsigned                     o_held_win,
+    output int unsigned                     o_queued,
+    output int unsigned                     o_pref,
+    output int unsigned                     o_words,
+    output int unsigned                     o_writes,
+    output int unsigned                     o_ta_claims
+);
+
+  localparam int unsigned WPC = words_per_cell(CFG);
+  localparam int unsigned CPW = cptr_w(CFG);
+  localparam int unsigned BIW = bidx_w(CFG);
+  localparam int unsigned BAW = baddr_w(CFG);
+  localparam int unsigned WB = (WPC > 1) ? $clog2(WPC) : 0;
+
+  // Previous cycle
+  logic                  p_rd_vld;
+  logic                  p_rd_bank;
+  logic        [BAW-1:0] p_rd_addr;
+  logic                  p_rd_went;
+  logic                  p_held;
+  logic        [  BIW:0] p_cnt              [2];
+  // Cell of the last new-cell write (further words go there)
+  logic                  cur_bank;
+  logic        [BAW-1:0] cur_addr;
+
+  int unsigned           n_err = 0;
+  int unsigned           n_wr_beside_rd = 0;
+  int unsigned           n_held = 0;
+  int unsigned           n_held_win = 0;
+  int unsigned           n_queued = 0;
+  int unsigned           n_pref = 0;
+  int unsigned           n_words = 0;
+  int unsigned           n_writes = 0;
+  int unsigned           n_ta_claims = 0;
+  // Cycle count and the cycle of the pending TBL_BM_CELL request
+  longint                p_cyc = 0;
+  longint                ta_t = 0;
+
+  assign o_err          = n_err;
+  assign o_wr_beside_rd = n_wr_beside_rd;
+  assign o_held         = n_held;
+  assign o_held_win     = n_held_win;
+  assign o_queued       = n_queued;
+  assign o_pref         = n_pref;
+  assign o_words        = n_words;
+  assign o_writes       = n_writes;
+  assign o_ta_claims    = n_ta_claims;
+
+  function automatic void fail(string msg);
+    n_err++;
+    if (n_err <= 20) $display("BMQM PROBE ERROR at %0t: %s", $time, msg);
+  endfunction
+
+  function automatic logic [BAW-1:0] rd_addr(cell_rd_req_t r);
+    logic [CPW-1:0] c;
+    c = r.cell_ptr[CPW-1:0];
+    if (WPC > 1) return BAW'({c[BIW-1:0], r.word[WB-1:0]});
+    return BAW'(c[BIW-1:0]);
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [    1:0] tab;
+    logic [    1:0] rd_acc;
+    logic [    1:0] wr_acc;
+    logic           n_vld;
+    logic           n_bank;
+    logic [BAW-1:0] n_addr;
+    logic           q_vld;
+    logic           n_went;
+    logic           wrote;
+    logic           wb;
+    logic [    1:0] may;
+    logic [    1:0] q_busy;
+    logic [    1:0] n_busy;
+    logic           only_wb;
+    logic           ta_aged;
+    p_cyc++;
+    if (!i_rst_n) begin
+      p_rd_vld <= 1'b0;
+      p_held   <= 1'b0;
+      p_cnt[0] <= '0;
+      p_cnt[1] <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        tab[b]    = i_t_go && (i_t_bank == 1'(b));
+        rd_acc[b] = i_bk_ce[b] && !i_bk_we[b] && !tab[b];
+        wr_acc[b] = i_bk_ce[b] && i_bk_we[b] && !tab[b];
+      end
+      n_vld  = i_rd_req.vld;
+      n_bank = i_rd_req.cell_ptr[CPW-1];
+      n_addr = rd_addr(i_rd_req);
+      // A request replaces a pending one; a cell access seen now is the latest request's.
+      if (i_ta_req.vld && (i_ta_req.table_id == TBL_BM_CELL)) ta_t = p_cyc;
+      ta_aged = (p_cyc - ta_t >= longint'(BM_TA_WAIT));
+      q_vld   = p_rd_vld && !p_rd_went;
+      q_busy  = q_vld ? (2'b01 << p_rd_bank) : 2'b00;
+      n_busy  = n_vld ? (2'b01 << n_bank) : 2'b00;
+      n_went  = n_vld && rd_acc[n_bank] && (i_bk_addr[n_bank] == n_addr) && !q_busy[n_bank];
+      // The queued read goes now.
+      if (q_vld && !(rd_acc[p_rd_bank] && (i_bk_addr[p_rd_bank] == p_rd_addr))) begin
+        fail($sformatf("read queued last cycle not served on bank %0d", p_rd_bank));
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (rd_acc[b] && !q_busy[b] && !(n_went && (n_bank == 1'(b)))) begin
+          fail($sformatf("bank %0d read without a read request", b));
+        end
+      end
+      wrote = |wr_acc;
+      wb    = wr_acc[1];
+      if (wr_acc == 2'b11) fail("cell writes on both banks in one cycle");
+      if (wrote && !i_w_req) fail("bank write without a cell write request");
+      // Banks the write may use.
+      for (int b = 0; b < 2; b++) begin
+        may[b] = i_w_new ? (i_fl_count[b] != '0) : (cur_bank == 1'(b));
+      end
+      if (wrote) begin
+        n_writes++;
+        if (q_busy[wb]) fail($sformatf("cell write on bank %0d beside its queued read", wb));
+        if (n_busy[wb]) begin
+          // Only a write held back last cycle that can use no other bank takes the bank of
+          // a new read; the read is queued.
+          only_wb = !(may[!wb] && !q_busy[!wb] && !tab[!wb]);
+          if (!(p_held && only_wb)) begin
+            fail($sformatf("cell write on bank %0d, the bank of this cycle's read", wb));
+          end else begin
+            n_held_win++;
+          end
+        end else if (n_vld || q_vld) begin
+          n_wr_beside_rd++;
+        end
+        if (i_w_new) begin
+          if (!n_vld && !q_vld && (tab == 2'b00) && (p_cnt[0] != p_cnt[1])) begin
+            // No read: the bank that had more free cells in the previous cycle.
+            n_pref++;
+            if ((wb != (p_cnt[1] > p_cnt[0])) && may[p_cnt[1]>p_cnt[0]]) begin
+              fail($sformatf(
+                   "new cell on bank %0d with free counts %0d/%0d, no read", wb, p_cnt[0], p_cnt[1]
+                   ));
+            end
+          end
+          if ((WPC > 1) && (i_bk_addr[wb][WB-1:0] != '0)) begin
+            fail("new cell not written at its first word");
+          end
+          cur_bank <= wb;
+          cur_addr <= i_bk_addr[wb];
+        end else begin
+          n_words++;
+          if ((wb != cur_bank) || ((WPC > 1) &&
+              (i_bk_addr[wb][BAW-1:WB] != cur_addr[BAW-1:WB]))) begin
+            fail("further word of a cell written outside that cell");
+          end
+          cur_addr <= i_bk_addr[wb];
+        end
+      end
+      if (i_w_req && !wrote) begin
+        n_held++;
+        // Held back only when every bank it may use is taken by a read or a table access;
+        // a table access goes before the write only after its wait.
+        for (int b = 0; b < 2; b++) begin
+          if (may[b] && !q_busy[b] && !n_busy[b] && !tab[b]) begin
+            fail($sformatf("cell write held back with bank %0d free", b));
+          end
+          if (may[b] && !q_busy[b] && !n_busy[b] && tab[b]) begin
+            n_ta_claims++;
+            if (!ta_aged) begin
+              fail($sformatf(
+                   "table access took bank %0d from the write after %0d cycles", b, p_cyc - ta_t));
+            end
+          end
+        end
+        if (p_held) begin
+          // A write held last cycle yields only to the queued read or a table access.
+          for (int b = 0; b < 2; b++) begin
+            if (may[b] && !q_busy[b] && !tab[b]) begin
+              fail($sformatf("held write held again, bank %0d free of the queued read", b));
+            end
+          end
+        end
+      end
+      if (n_vld && !n_went) begin
+        n_queued++;
+        if (!(q_busy[n_bank] || tab[n_bank] || (wrote && (wb == n_bank)))) begin
+          fail($sformatf("read of bank %0d held back with the bank idle", n_bank));
+        end
+        if (tab[n_bank] && !q_busy[n_bank]) begin
+          n_ta_claims++;
+          if (!ta_aged) begin
+            fail($sformatf(
+                 "table access took bank %0d from a new read after %0d cycles", n_bank, p_cyc - ta_t
+                 ));
+          end
+        end
+      end
+      p_rd_vld  <= n_vld;
+      p_rd_bank <= n_bank;
+      p_rd_addr <= n_addr;
+      p_rd_went <= n_went;
+      p_held    <= i_w_req && !wrote;
+      p_cnt[0]  <= i_fl_count[0];
+      p_cnt[1]  <= i_fl_count[1];
+    end
+  end
+
+endmodule : ita_tb_bmqm_probe

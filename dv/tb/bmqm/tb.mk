@@ -1,0 +1,29 @@
+# Buffer manager and queue manager testbench: ita_bm and ita_qm together, the bench playing
+# the parser, resolver, scheduler, dispatcher and table-access master
+# (specification, chapters "Buffer manager" and "Queue manager").
+TB_NAMES += bmqm
+bmqm_TOP := ita_tb_bmqm
+bmqm_FILES := -F rtl/pkg/pkg.f -F rtl/common/common.f -F rtl/bm/bm.f -F rtl/qm/qm.f \
+              -F dv/tb/bmqm/files.f
+bmqm_CFGS := edge lab
+bmqm_RUNS := smoke random sameq exhaust errors reset bank
+bmqm_ARGS_smoke := +test=smoke +seed=1 +frames=300
+bmqm_ARGS_random := +test=random +seed=7 +frames=2000
+bmqm_ARGS_sameq := +test=sameq +seed=3 +frames=6
+bmqm_ARGS_exhaust := +test=exhaust +seed=5 +frames=600
+bmqm_ARGS_errors := +test=errors +seed=11 +frames=800
+bmqm_ARGS_reset := +test=reset +seed=13 +frames=400
+bmqm_ARGS_bank := +test=bank +seed=23 +frames=300
+bmqm_VFLAGS := -Wno-fatal
+
+# The same bench on Lab-min with a pool of 16 packet descriptors (fewer than the 256 cells),
+# the only way to reach DROP_NO_DESCRIPTOR: in both shipped configurations every enqueued
+# frame holds a cell, and there are as many descriptors as cells.
+TB_NAMES += bmqm_pd
+bmqm_pd_TOP := ita_tb_bmqm
+bmqm_pd_FILES := $(bmqm_FILES)
+bmqm_pd_CFGS := lab
+bmqm_pd_RUNS := exhaust random
+bmqm_pd_ARGS_exhaust := +test=exhaust +seed=17 +frames=400
+bmqm_pd_ARGS_random := +test=random +seed=19 +frames=1000
+bmqm_pd_VFLAGS := -Wno-fatal +define+ITA_TB_NPDS=16
