@@ -48,30 +48,30 @@ ita_ctl_pkg       request and answer types of the crossing, register selection
 Interfaces
 ----------
 
-=================== ===== ========= ====================================================
-Signal              Dir   Domain    Description
-=================== ===== ========= ====================================================
-i_core_clk          in    core      core clock
-i_core_rst_n        in    core      synchronous reset of the core domain (from the top's
-                                    reset synchronizer)
-i_ctrl_clk          in    ctrl      control clock
-i_ctrl_rst_n        in    ctrl      synchronous reset of the control domain
-i_axi_aw*/o_axi_aw* in/out ctrl     write address channel (AWADDR 16 bit, AWPROT unused)
-i_axi_w*/o_axi_w*   in/out ctrl     write data channel (32 bit, WSTRB)
-o_axi_b*/i_axi_b*   out/in ctrl     write response channel (OKAY or SLVERR)
-i_axi_ar*/o_axi_ar* in/out ctrl     read address channel (ARPROT unused)
-o_axi_r*/i_axi_r*   out/in ctrl     read data channel (OKAY or SLVERR)
-o_irq               out   ctrl      interrupt, level, active high
-o_ta_req            out   core      ``ta_req_t`` to every unit
-i_ta_rsp            in    core      ``ta_rsp_t``, the OR of every unit's response
-i_irq_evt[31:0]     in    core      interrupt event pulses (``irq_bit_e`` positions)
-i_init_done         in    core      AND of the units' init-done outputs
-o_rx_enable[P]      out   core      PORT_CTRL.RX_EN per MAC port (to ING)
-o_max_len[P]        out   core      PORT_MAX_LEN per MAC port, ``len_t`` (to ING)
-o_tx_enable[P]      out   core      PORT_CTRL.TX_EN per MAC port (to PED)
-o_router_mac        out   core      committed router MAC address, ``mac_t`` (to RSV)
-o_ts                out   core      timestamp bits 31:0, ``ts_t`` (to every unit)
-=================== ===== ========= ====================================================
+=================== ====== ========= ====================================================
+Signal              Dir    Domain    Description
+=================== ====== ========= ====================================================
+i_core_clk          in     core      core clock
+i_core_rst_n        in     core      synchronous reset of the core domain (from the top's
+                                     reset synchronizer)
+i_ctrl_clk          in     ctrl      control clock
+i_ctrl_rst_n        in     ctrl      synchronous reset of the control domain
+i_axi_aw*/o_axi_aw* in/out ctrl      write address channel (AWADDR 16 bit, AWPROT unused)
+i_axi_w*/o_axi_w*   in/out ctrl      write data channel (32 bit, WSTRB)
+o_axi_b*/i_axi_b*   out/in ctrl      write response channel (OKAY or SLVERR)
+i_axi_ar*/o_axi_ar* in/out ctrl      read address channel (ARPROT unused)
+o_axi_r*/i_axi_r*   out/in ctrl      read data channel (OKAY or SLVERR)
+o_irq               out    ctrl      interrupt, level, active high
+o_ta_req            out    core      ``ta_req_t`` to every unit
+i_ta_rsp            in     core      ``ta_rsp_t``, the OR of every unit's response
+i_irq_evt[31:0]     in     core      interrupt event pulses (``irq_bit_e`` positions)
+i_init_done         in     core      AND of the units' init-done outputs
+o_rx_enable[P]      out    core      PORT_CTRL.RX_EN per MAC port (to ING)
+o_max_len[P]        out    core      PORT_MAX_LEN per MAC port, ``len_t`` (to ING)
+o_tx_enable[P]      out    core      PORT_CTRL.TX_EN per MAC port (to PED)
+o_router_mac        out    core      committed router MAC address, ``mac_t`` (to RSV)
+o_ts                out    core      timestamp bits 31:0, ``ts_t`` (to every unit)
+=================== ====== ========= ====================================================
 
 ``P`` is CFG.NPORTS. The configuration outputs are registers (quasi-static); a unit in
 another clock domain crosses them itself.
@@ -90,7 +90,8 @@ Register access, in order:
 5. Answer crossing: 3 to 4 control cycles; B or R the cycle after.
 
 A register read therefore takes about 4 control cycles and 7 to 9 core cycles end to end;
-the source side of each synchronizer needs 3 to 4 more cycles before the next transfer. The
+the source side of each synchronizer is ready for the next transfer 2 to 3 of its cycles
+after the destination's pulse. The
 register path serves one request at a time; the specification states no throughput for it.
 
 Table access: the engine registers the request (one cycle after the TA_CTRL write executes),
@@ -110,8 +111,9 @@ Hazards and how they are resolved
 ---------------------------------
 
 * Clock crossings: only the request and answer words (handshake synchronizers, data stable
-  from capture to acknowledge), the interrupt level (two-flop synchronizer) and the core
-  reset (reset synchronizer, for the front end's core-up level) cross. No other signal does.
+  from capture to acknowledge), the interrupt level (two-flop synchronizer), the core reset
+  (reset synchronizer, for the front end's core-up level) and the control reset (reset
+  synchronizer, for the register file's request state) cross. No other signal does.
 * One request at a time: the front end starts a request only when none is in flight, a write
   only while B is free and a read only while R is free, so an answer always has a place. The
   register file asserts that no request arrives while it is busy.
@@ -127,6 +129,18 @@ Hazards and how they are resolved
   through its own reset synchronizer: while the core domain is in reset it answers every
   request at once with SLVERR, and a request in flight when the core reset arrives is
   answered with SLVERR.
+* Control reset against the core side. The register file sees the control reset through a
+  reset synchronizer in ``core_clk`` and returns its request state (sequencer and answer
+  register) to idle with it; its registers keep their values. The front end, both
+  synchronizers and the register file thus all forget a request from before the reset, and
+  no answer of such a request can be taken as the answer of a later one. The reset is
+  released in ``core_clk`` two core cycles after ``i_ctrl_rst_n`` rises, before a new request
+  can cross (at least one control cycle plus the crossing). A table access that the reset
+  interrupts is not stopped: the engine ends it (answer or timeout) and its outcome goes to
+  TA_STATUS, TA_RDATA and, on a timeout, the interrupt status; nobody is answered for it.
+  Other requests are served meanwhile. A TA_CTRL write that arrives while that access is
+  still open writes TA_CTRL and waits (state ``ST_TA_HOLD``) until the engine is idle, at
+  most the remaining TA_TIMEOUT cycles, then starts its own access.
 * Power-up: every control register has a synchronous reset; the request, decode and data
   holding registers are datapath registers loaded before use.
 
@@ -146,10 +160,15 @@ Concurrent assertions at the end of each module:
   request is presented only while one is in flight; an answer arrives only for the request
   in flight and finds its response channel free.
 * ``ita_ctl_regs``: a request arrives only while idle; a table-access end only while waiting
-  for one; PORT_MAX_LEN never holds more than CFG.MAX_FRAME_B; the port index of a decoded
-  per-port access is in range.
+  for one or for an access left by a control reset; a TA_CTRL write waits in ``ST_TA_HOLD``
+  only behind such an access; the engine is started only while idle; PORT_MAX_LEN never
+  holds more than CFG.MAX_FRAME_B; the port index of a decoded per-port access is in range.
 * ``ita_ctl_ta``: a start only while idle; the request is a one-cycle pulse, only during an
-  access; an access ends once.
+  access; an access ends once; a response with one tag lasts one cycle. Answers with
+  different tags may come in consecutive cycles (the bus is the OR of the units, and a late
+  answer of an access that timed out can precede the awaited one), so the response rule is
+  checked per tag: a unit that holds its answer for two cycles, or two units answering one
+  request in consecutive cycles, fail it.
 * ``ita_ctl_irq``: a set status bit stays set unless cleared by a write; an event always sets
   its bit.
 * ``ita_ctl_ts``: the wrap flag is in step with the low half.
@@ -163,8 +182,11 @@ Known limitations
 * AWPROT and ARPROT are not checked; address bits 1:0 are ignored.
 * TA_TIMEOUT is 24 bits (at most 16.7 M core cycles, about 27 ms).
 * TS_HI returns the value captured by the last TS_LO read, not the running counter.
-* The engine relies on the units to answer with one pulse and on only the owning unit
-  driving the response bus (the top ORs them); it cannot detect two units answering at once.
+* The engine relies on only the owning unit driving the response bus (the top ORs them); it
+  cannot detect two units answering in the same cycle, nor an answer with the same tag
+  repeated after an idle cycle.
+* Tags are 4 bits: a late answer of an access 16 accesses back carries the tag of the
+  current one and would end it.
 
 What was run
 ------------
@@ -183,5 +205,16 @@ What was run
   clear winning over an event, the tag check removed, write strobes ignored, writes always
   before reads in the arbitration) it found the first three; the fourth changes only the
   order of a simultaneous write and read, which the bench does not observe.
-* Not run: the project's unit test of CTL (written by another engineer from the
-  specification), formal proofs, coverage, synthesis and timing.
+* After the per-tag response rule and the request-state reset by the control reset: the
+  project's unit test of CTL (``make test TB=ctl``, written by another engineer from the
+  specification), both configurations, runs regs, ta, irq, axi, ts, random, random2, reset,
+  reset_random, ta_b2b (answers with other tags in the cycles right before the awaited one)
+  and reset_ctrl_ta (a control reset while a TA_CTRL write waits): 22 of 22 pass. Lint
+  (Verilator ``-Wall``, slang, both whole-design tops; Verible format) and the Yosys
+  structural script of ``make elab`` on ``ita_ctl`` alone, both configurations: clean.
+* Variants of that bench (outside the project, not in the test suite), Lab-min: a TA_CTRL
+  write issued right after a control reset while the interrupted access is still open
+  (answered OKAY; its request leaves two cycles after the old access ends, with the next
+  tag); a responder that holds its answer for two cycles, with and without back-to-back
+  answers of other tags: ``a_rsp_pulse`` fails in both.
+* Not run: formal proofs, coverage, synthesis and timing; ``make elab`` of the whole design.

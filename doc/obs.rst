@@ -72,7 +72,7 @@ Modules
 Module            Function
 ================= =========================================================================
 ita_obs           request decode, access control, result sum, answer, init sweep, banks
-ita_obs_cnt_bank  one bank: RAM, slot selection, event buffer, update pipeline with
+ita_obs_cnt_bank  one bank: RAM, slot selection, deferred events, update pipeline with
                   forwarding
 ita_obs_pkg       ``obs_cnt_t``, index layouts, banks, CLAIM_WAIT
 ================= =========================================================================
@@ -99,26 +99,52 @@ Each bank has a four-stage update pipeline:
 ===== ===================================================================================
 Stage Work
 ===== ===================================================================================
-S0    slot selection (buffered event, access, or event) and RAM read issue
-S1    RAM read data; forwarding of the entry written in the previous cycle
-S2    low 32-bit halves: packets + 1 (or + 0 for an access), bytes + ``bytes``; carries
-      registered
+S0    slot selection (access, event, or drain of a deferred event) and RAM read issue
+S1    RAM read data; forwarding of the entry written in the previous cycle; increment: the
+      event's packet and bytes plus the entry's deferred event, if the operation takes it
+      (one 15-bit add)
+S2    low 32-bit halves: packets + 0 to 2, bytes + increment; carries registered
 S3    high 32-bit halves + carry; write back (zero for a clear); access result registered
 ===== ===================================================================================
 
 Each stage holds at most a RAM read plus a small multiplexer, or one 32-bit add behind a
-three-way multiplexer (S2) or a two-way one (S3), for the 625 MHz core clock.
+three-way multiplexer (S2) or a two-way one (S3), for the 625 MHz core clock. S0 adds to
+the slot selection the look-up of the event's and the access's deferred-event flags (a
+one-bit multiplexer over the bank's entries); the drain candidate comes from a register. S1
+adds a 15-bit add behind the deferred-byte store's output register.
 
 Access latency without events, in core cycles from the request pulse (cycle 0): cycle 1
 the bank issues the access (S0), cycles 2 to 4 S1 to S3, cycle 5 the bank's result register,
 cycle 6 the engine has collected every bank's result, cycle 7 the low halves of the sum,
 cycle 8 the answer on ``o_ta_rsp`` (high halves of the sum in the answer register).
-With events the access waits for a slot (below).
+With events the access waits for a slot (below). An error answer (a write, or an index
+outside the layout or range) is on ``o_ta_rsp`` in cycle 1: the request decode (a table id
+compare and index compares against constants) drives the answer register directly.
+
+Access latency under events, any event rate up to one per cycle on every source: an access
+issues at the latest in cycle 17 + V and is answered at the latest in cycle 24 + V, where V
+is the number of deferred events (below) in its bank, or in its two banks for the
+drop-reason table, when it claims. V is at most the bank depth, so the bound is:
+
+================= ====================== ======================
+Table             Edge-switch            Lab-min
+================= ====================== ======================
+TBL_OBS_PORT_CNT  24 + 9 = 33 cycles     24 + 5 = 29 cycles
+TBL_OBS_Q_CNT     24 + 72 = 96 cycles    24 + 20 = 44 cycles
+TBL_OBS_DROP_CNT  24 + 64 = 88 cycles    24 + 64 = 88 cycles
+================= ====================== ======================
+
+Every figure is far below the default TA_TIMEOUT (4,096 cycles). Deferred events also drain
+in cycles with neither event nor access, one per such cycle: a run of V + 2 of them leaves
+no flag, so after a gap in the traffic the bound is cycle 24 again.
 
 RAMs
 ----
 
-Every bank is one ``ita_ram_1r1w`` of 128 bits, one read and one write per cycle:
+Every bank is one ``ita_ram_1r1w`` of 128 bits, one read and one write per cycle, and one
+``ita_ram_1r1w`` of 14 bits (``len_t``) with the same depth for the bytes of the deferred
+events (read by the operation in S0, written by a deferral), beside one flag per entry in
+flops:
 
 ============== ========================= ======================== =========================
 Bank           Edge-switch (W x D)       Lab-min (W x D)          Access rate
@@ -131,8 +157,12 @@ DROP_CORE
 ============== ========================= ======================== =========================
 
 In total 38,912 bits on Edge-switch (the three queue banks, 9,216 bits each, are above the
-wrapper's flop limit of 4,096 bits) and 13,824 bits on Lab-min. The RAM contents are never
-trusted: the init sweep clears them.
+wrapper's flop limit of 4,096 bits) and 13,824 bits on Lab-min. The deferred-event stores
+add 15 bits per entry (14 bits of bytes in the wrapper, which maps them to flops, and the
+flag):
+298 entries on Edge-switch (4,470 bits), 164 on Lab-min (2,460 bits). The RAM contents are
+never trusted: the init sweep clears the counters, and the reset clears the flags (a
+deferred byte count is read only under its flag).
 
 Hazards and how they are resolved
 ---------------------------------
@@ -150,12 +180,33 @@ Hazards and how they are resolved
   pipeline; it takes the forwarded value (every earlier event included), reports it, and
   writes zero; a later event forwards from the zero. No event is lost or counted twice.
 * Slots. An event takes the RAM read port in its cycle. An access takes a cycle without an
-  event; once it has waited CLAIM_WAIT (16) cycles it claims the next cycle in which the
-  bank's event buffer is empty: the event of that cycle waits in the one-entry buffer. The
-  buffered event issues before anything else in the next cycle and a new event then takes
-  the buffer in its place, so the buffer never overflows and no event is lost (asserted);
-  the buffer empties at the first cycle without an event. No access starts while the buffer
-  is full. A bank reports when the access could issue; the engine issues it in every bank of
+  event; once it has waited CLAIM_WAIT (16) cycles it claims a cycle with an event, and that
+  event is deferred: its bytes go into the bank's deferred-event store at its entry and the
+  entry's flag is set. Every later operation on a flagged entry takes the deferred event
+  along (one packet more, its bytes added to the increment) and clears the flag: the next
+  event on that entry, an access to it, or a drain, which issues a flagged entry alone in a
+  cycle with neither event nor access (the candidate is the lowest flagged entry other than
+  the previous candidate, found in groups of eight and registered; it is used only if still
+  flagged). So a deferred event is counted before anything later on its entry, and no
+  event is lost or counted twice (asserted).
+* Bounded claim. A cycle whose event finds its entry flagged is never claimed (the event
+  takes its deferred one along, so an entry never holds two deferred events), and a flag is
+  set only in the cycle in which an access issues, one access at a time. While an access
+  waits, every cycle that it cannot claim therefore clears a flag of its bank, and it issues
+  after at most V such cycles (V: flags set in its banks when it claims). The bound holds
+  for any event pattern at one event per cycle per source; no event is dropped, and no
+  search over a RAM is made (the flags are flops, looked up by the event's and the access's
+  index).
+* Why deferral per entry. With one RAM read port and an event in every cycle, the read
+  port is free only when two events of one entry are merged. A buffer of B displaced
+  events that merges same-entry events still starves under an event pattern that avoids
+  the B buffered entries (a bank with one or two entries more than B suffices), so a bound
+  that holds for every pattern needs room for a deferred event of about every entry; one
+  event per entry is enough, because a second event on a flagged entry merges with the
+  first and issues at once.
+* The access and the deferred event of its cycle. The deferred event is newer than the
+  access: the access reads (and clears) the entry without it, and the event counts after
+  it. A bank reports when the access could issue; the engine issues it in every bank of
   the access in one cycle, so the two drop banks of a drop-reason entry are read (and
   cleared) in the same cycle and the sum is the count of that cycle.
 * Two drop sources in one cycle: separate banks, summed at read.
@@ -175,25 +226,24 @@ registers.
 Assertions
 ----------
 
-* ``ita_obs_cnt_bank``: every counted event is issued in its cycle or held in the buffer; a
-  buffered event issues in the next cycle; event and access indices are in range; no event
-  arrives and no operation is in flight during the init sweep; an access issues only when
-  requested. The RAM wrapper checks its addresses.
+* ``ita_obs_cnt_bank``: every counted event is issued in its cycle or deferred; a deferral
+  never overwrites a deferred event; every operation on a flagged entry takes its deferred
+  event; only an access defers an event; event, access and drain indices are in range; no
+  event arrives, no operation is in flight and no flag is set during the init sweep; an
+  access issues only when the bank is ready. The RAM wrappers check their addresses.
 * ``ita_obs``: pending and collected banks are within the banks of the access; no result
-  before its bank took the access; both drop banks issue an access in the same cycle; an access is served by one bank or by both drop banks;
-  the response bus is zero outside a response; a request is a one-cycle pulse.
+  before its bank took the access; both drop banks issue an access in the same cycle; an
+  access is served by one bank or by both drop banks; the response bus is zero outside a
+  response; a request is a one-cycle pulse.
 
 Known limitations
 -----------------
 
-* Access latency under load. An access is served within CLAIM_WAIT + 10 cycles when its
-  bank's event buffer is empty; after a claim the buffer stays full until a cycle without an
-  event on that bank, and a further access to that bank waits until then. Under an
-  uninterrupted burst of one event per cycle on one source, an access to that bank after the
-  first therefore waits for the end of the burst, and fails with a table-access timeout if
-  the burst outlasts TA_TIMEOUT. The event sources issue at most one event per frame, so a
-  burst of one per cycle can only come from frames queued in a FIFO (for example the
-  ingress FIFOs released at once after back-pressure), and ends when those frames are out.
+* Access latency under load: bounded (see "Pipeline and latency"), but up to 24 + V cycles
+  rather than 8; V can reach the bank depth only under an event pattern that keeps avoiding
+  the flagged entries while accesses go on.
+* The bound costs the deferred-event stores (4,470 flop bits on Edge-switch) and a longer S0
+  path (the flag look-up before the slot selection); neither has been synthesized or timed.
 * An event with an index outside its bank is not counted (asserted, never expected).
 * Not in this engine: atomic snapshot of all counters at one cycle, per-queue watermarks,
   latency histograms, the capture buffer (and its counter freeze), the packet tracer. These
@@ -204,24 +254,32 @@ Known limitations
 What was run
 ------------
 
-* Verilator 5.052 ``--lint-only -Wall`` with ``lint/verilator.vlt`` and slang on ``ita_obs``
-  for CFG_EDGE and CFG_LAB (through a local wrapper for CFG_LAB): clean.
-* Yosys ``read_slang --ignore-assertions``, ``hierarchy``, ``proc``, latch check, ``flatten``,
-  ``check -assert`` for both configurations: clean.
-* A development bench (outside the project, not in the test suite), both configurations,
-  several seeds, random initial state, up to 50,000 cycles: random events on all seven
-  sources (densities from 10% to 100%, indices over the whole range and over two hot
-  entries, so that back-to-back events on one entry are common), random reads and reads with
-  clear, writes and out-of-range indices (err), unowned table ids (no answer), replacement of
-  a read in progress, counters preloaded just below the 32-bit wrap of their low halves.
-  Each read is checked against a model: cleared sum plus the value must lie between the
-  model's total at the request and at the answer; at the end every entry is read with no
-  traffic and must equal the model exactly. A directed part with an event on every bank in
-  every cycle checks that an access after a gap is answered within 28 cycles. It passed.
-  The bench found each of twelve faults planted one at a time in copies of the RTL (each of
-  the five forwarding paths removed, a dropped carry, a lost buffered event, a buffered
-  event not given priority, a clear that keeps the low half, no claim, a lost second drop
-  bank, drop banks issuing in different cycles); these were deliberate test faults in
-  copies, not changes of the RTL.
-* Not run: the project's unit test of the counter engine (written by another engineer from
-  the specification), formal proofs, coverage, synthesis and timing.
+* Verilator 5.052 ``--lint-only -Wall`` with ``lint/verilator.vlt`` and slang on the whole
+  design (``ita_esw_edge`` and ``ita_esw_lab``), and on ``ita_obs`` alone for CFG_EDGE and
+  (through a local wrapper) CFG_LAB; Verible's format check on every file of ``rtl/obs``:
+  clean.
+* Yosys with the structural script of ``make elab`` (``read_slang --ignore-assertions``,
+  undriven-variable check, ``proc``, latch check, ``flatten``, ``check -assert``) on
+  ``ita_obs`` alone, both configurations: clean. ``make elab`` of the whole design was not
+  run.
+* The project's unit test of the counter engine (``make test TB=obs``, written by another
+  engineer from this chapter), both configurations, runs random, random2, carry, latency,
+  err_latency and starve: 12 of 12 pass. The latency run checks cycle 8 without events and
+  at most 26 cycles for the first access under full load; err_latency checks the error
+  answer in cycle 1; starve checks three accesses to one bank under an event on every
+  source in every cycle for longer than TA_TIMEOUT (24 cycles each).
+* An adversarial variant of that bench (outside the project, not in the test suite), both
+  configurations, two seeds: events chosen each cycle to avoid the flagged entries while
+  accesses go on (so that the flags of a bank fill up to depth - 1), then, from the claim
+  cycle, chosen to hit flagged entries; and a pattern in which an access finds its own
+  entry flagged by an earlier claim (60 times per run). Worst latencies measured: 28 and 32
+  (port table, Lab-min and Edge-switch), 43 and 95 (queue table), 55 (drop-reason table,
+  both banks blocked in the same cycles), each within the bound of "Pipeline and latency";
+  every count exact at the end. Four faults planted one at a time in copies of the bank
+  (deliberate test faults: an access not taking its entry's deferred event, the deferred
+  packet not added, a claim allowed on a cycle whose event takes a deferred one, a deferral
+  that sets no flag): the project's bench found the last three (counts or assertions) and
+  missed the first, which only the adversarial variant reaches (by the counts and by the
+  assertion on deferred events).
+* Not run: formal proofs, coverage, synthesis and timing; the depth of the S0 path (flag
+  look-up, slot selection, RAM address) is estimated, not timed.

@@ -6,7 +6,7 @@
 // raises o_src_rdy again. The data register is stable from capture until acknowledge, so it
 // crosses as a quasi-static bus.
 // Latency: o_dst_vld 3 to 4 destination cycles after the source handshake; o_src_rdy again
-// 3 to 4 source cycles after that.
+// 2 to 3 source cycles after the o_dst_vld pulse (the acknowledge toggles with that pulse).
 // Reset: either side's reset also resets the other side (through a reset synchronizer), so a
 // transfer in flight is dropped whole, never delivered twice or half.
 module ita_cdc_handshake #(

@@ -10,8 +10,9 @@
 // Latency: a register read takes about 4 ctrl cycles plus 4 core cycles each way of the
 // synchronizers; a table access adds the owning unit's time or the timeout.
 // Resets: i_core_rst_n and i_ctrl_rst_n are the synchronous resets of their domains (from the
-// top's reset synchronizers); either may be asserted at any time: a request in flight is then
-// answered with SLVERR.
+// top's reset synchronizers); either may be asserted at any time. A core reset: a request in
+// flight is answered with SLVERR. A control reset (synchronized into core_clk) also returns
+// the register file's request state to idle; a table access in flight then runs to its end.
 module ita_ctl
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -21,7 +22,8 @@ module ita_ctl
     parameter cfg_t CFG = CFG_EDGE
 ) (
     // Core clock and reset. Each reset is used synchronously in its own domain and, through
-    // the reset synchronizers of the crossing cells, asynchronously towards the other one.
+    // reset synchronizers (the crossing cells' and this unit's), asynchronously towards the
+    // other one.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                        i_core_clk,
     input  logic                        i_core_rst_n,
@@ -175,6 +177,7 @@ module ita_ctl
   // ---------------------------------------------------------------------------------------
   // core_clk: register file, table access, interrupts, timestamp
   // ---------------------------------------------------------------------------------------
+  logic                         ctrl_up_core;  // control domain out of reset, in core_clk
   logic      [            63:0] ts64;
   logic                         ta_start;
   table_id_e                    ta_table;
@@ -201,6 +204,15 @@ module ita_ctl
   logic                         init_done_r;
   logic                         init_rise;
 
+  // The control reset, released synchronously to core_clk, resets the register file's
+  // request state: the front end and both synchronizers lose every request and answer in
+  // flight with it, so this side must not answer a request from before it.
+  ita_reset_sync u_ctrl_rst_to_core (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_ctrl_rst_n),
+      .o_rst_n(ctrl_up_core)
+  );
+
   ita_ctl_ts u_ts (
       .i_clk  (i_core_clk),
       .i_rst_n(i_core_rst_n),
@@ -213,6 +225,7 @@ module ita_ctl
   ) u_regs (
       .i_clk        (i_core_clk),
       .i_rst_n      (i_core_rst_n),
+      .i_ctrl_up    (ctrl_up_core),
       .i_req_vld    (req_vld_core),
       .i_req        (req_core),
       .o_rsp_vld    (rsp_vld_core),
@@ -227,6 +240,7 @@ module ita_ctl
       .o_ta_index   (ta_index),
       .o_ta_wdata   (ta_wdata),
       .o_ta_timeout (ta_timeout),
+      .i_ta_busy    (ta_busy),
       .i_ta_done    (ta_done),
       .i_ta_err     (ta_err),
       .i_ta_status  (ta_status),

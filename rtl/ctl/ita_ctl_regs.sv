@@ -11,6 +11,10 @@
 // an answer is held until the synchronizer takes it.
 // Handshakes: i_req_vld is a pulse and arrives only while idle (the front end waits for each
 // answer; asserted); o_rsp_vld/i_rsp_rdy towards the answer synchronizer.
+// Control reset: i_ctrl_up low (the control reset in core_clk) returns the request state to
+// idle, so no answer of a request from before it is ever sent; the registers keep their
+// values. A table access it interrupts runs to its end in the engine; a TA_CTRL write that
+// arrives before that end waits for it (bounded by TA_TIMEOUT) and then starts.
 module ita_ctl_regs
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -21,6 +25,8 @@ module ita_ctl_regs
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    // Control domain out of reset, in core_clk: resets the request state only
+    input  logic                         i_ctrl_up,
     // Register request (pulse) and answer (held until taken)
     input  logic                         i_req_vld,
     input  ctl_req_t                     i_req,
@@ -38,6 +44,7 @@ module ita_ctl_regs
     output logic      [  TA_INDEX_W-1:0] o_ta_index,
     output logic      [   TA_DATA_W-1:0] o_ta_wdata,
     output logic      [TA_TIMEOUT_W-1:0] o_ta_timeout,
+    input  logic                         i_ta_busy,
     input  logic                         i_ta_done,
     input  logic                         i_ta_err,
     input  logic      [            31:0] i_ta_status,
@@ -66,6 +73,7 @@ module ita_ctl_regs
     ST_IDLE,     // waiting for a request
     ST_DECODE,   // request registered, address decode
     ST_EXEC,     // decoded: read mux or write
+    ST_TA_HOLD,  // TA_CTRL write: waits for the end of an access left by a control reset
     ST_TA_WAIT,  // TA_CTRL write: table access in flight
     ST_RESP      // answer held until the synchronizer takes it
   } state_e;
@@ -86,6 +94,9 @@ module ita_ctl_regs
   logic      [      PIDX_W-1:0] pidx;
   logic      [      UIDX_W-1:0] uidx;
   logic      [            31:0] ubits;  // event bits of the selected interrupt unit
+  logic                         req_rst_n;  // request state reset: core or control
+  logic                         ta_orphan_r;  // access left by a control reset
+  logic                         ta_orphan_nxt;
 
   // Registers
   logic                         init_done_r;
@@ -167,19 +178,35 @@ module ita_ctl_regs
   // -----------------------------------------------------------------------------------------
   // Sequencing
   // -----------------------------------------------------------------------------------------
-  assign exec_wr = (state_r == ST_EXEC) && req_r.wr;
-  assign exec_rd = (state_r == ST_EXEC) && !req_r.wr;
+  assign exec_wr   = (state_r == ST_EXEC) && req_r.wr;
+  assign exec_rd   = (state_r == ST_EXEC) && !req_r.wr;
+  assign req_rst_n = i_rst_n && i_ctrl_up;
 
+  // The request state is reset by either domain's reset: after a control reset the front end
+  // and both synchronizers start empty, and so does this side. The engine is not reset by it.
   always_comb begin : p_state
     state_nxt = state_r;
     case (state_r)
       ST_IDLE:    if (i_req_vld) state_nxt = ST_DECODE;
       ST_DECODE:  state_nxt = ST_EXEC;
-      ST_EXEC:    state_nxt = (exec_wr && (sel_r == RS_TA_CTRL)) ? ST_TA_WAIT : ST_RESP;
+      ST_EXEC: begin
+        if (exec_wr && (sel_r == RS_TA_CTRL)) state_nxt = i_ta_busy ? ST_TA_HOLD : ST_TA_WAIT;
+        else state_nxt = ST_RESP;
+      end
+      ST_TA_HOLD: if (!i_ta_busy) state_nxt = ST_TA_WAIT;
       ST_TA_WAIT: if (i_ta_done) state_nxt = ST_RESP;
       ST_RESP:    if (i_rsp_rdy) state_nxt = ST_IDLE;
       default:    state_nxt = ST_IDLE;
     endcase
+  end
+
+  // An access started before a control reset ends in the engine with nobody waiting for it;
+  // its end pulse is then expected outside ST_TA_WAIT. The engine ends every access within
+  // TA_TIMEOUT, so ST_TA_HOLD is left within that time too.
+  always_comb begin : p_orphan
+    ta_orphan_nxt = ta_orphan_r;
+    if (!i_ctrl_up && (i_ta_busy || o_ta_start)) ta_orphan_nxt = 1'b1;
+    if (i_ta_done) ta_orphan_nxt = 1'b0;
   end
 
   always_comb begin : p_rsp
@@ -195,12 +222,20 @@ module ita_ctl_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!req_rst_n) begin
       state_r <= ST_IDLE;
       rsp_r   <= '0;
     end else begin
       state_r <= state_nxt;
       rsp_r   <= rsp_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ta_orphan_r <= 1'b0;
+    end else begin
+      ta_orphan_r <= ta_orphan_nxt;
     end
   end
 
@@ -352,8 +387,10 @@ module ita_ctl_regs
     end
   end
 
-  // Table-access start with the window as it stands after this write
-  assign o_ta_start   = wr_ta_ctrl;
+  // Table-access start with the window as it stands after this write. From ST_TA_HOLD the
+  // window is the same: TA_CTRL already holds the merged value, and merging the same request
+  // into it again gives that value.
+  assign o_ta_start   = (wr_ta_ctrl || (state_r == ST_TA_HOLD)) && !i_ta_busy;
   assign o_ta_table   = table_id_e'(ta_ctrl_wv[TA_CTRL_TABLE_LSB+:TA_CTRL_TABLE_W]);
   assign o_ta_wr      = ta_ctrl_wv[TA_CTRL_WR_BIT];
   assign o_ta_clr     = ta_ctrl_wv[TA_CTRL_CLR_BIT];
@@ -379,11 +416,21 @@ module ita_ctl_regs
   end
 
   a_req_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_vld |-> (state_r == ST_IDLE))
+  assert property (@(posedge i_clk) disable iff (!req_rst_n) i_req_vld |-> (state_r == ST_IDLE))
   else $error("ita_ctl_regs: request while one is in progress");
   a_ta_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ta_done |-> (state_r == ST_TA_WAIT))
+  assert property (@(posedge i_clk) disable iff (!req_rst_n)
+      i_ta_done |-> (state_r == ST_TA_WAIT) || ta_orphan_r)
   else $error("ita_ctl_regs: table access ended outside a TA_CTRL write");
+  // Only an access left by a control reset makes a TA_CTRL write wait, and the engine is
+  // never started while busy.
+  a_hold_orphan :
+  assert property (@(posedge i_clk) disable iff (!req_rst_n)
+      (state_r == ST_TA_HOLD) |-> ta_orphan_r)
+  else $error("ita_ctl_regs: TA_CTRL write held without an access left by a reset");
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ta_start |-> !i_ta_busy)
+  else $error("ita_ctl_regs: table access started while the engine is busy");
   a_max_len_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_wr &&
       (sel_r == RS_PORT_MAX_LEN) |=> (max_len_r[$past(

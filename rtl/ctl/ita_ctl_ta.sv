@@ -161,8 +161,15 @@ module ita_ctl_ta
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_hit && timeout))
   else $error("ita_ctl_ta: access ended twice");
+  // Each unit answers a request with one pulse; the bus is the OR of the units, so answers of
+  // different requests (a late one with an old tag, then the awaited one) may come in
+  // consecutive cycles. The same tag in two consecutive cycles is one answer held too long
+  // (or two units answering one request).
   a_rsp_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ta_rsp.vld |=> !i_ta_rsp.vld)
-  else $error("ita_ctl_ta: response longer than one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ta_rsp.vld |=> !(i_ta_rsp.vld && (i_ta_rsp.tag == $past(
+      i_ta_rsp.tag
+  ))))
+  else $error("ita_ctl_ta: response with one tag longer than one cycle");
 
 endmodule : ita_ctl_ta

@@ -7,12 +7,14 @@
 // byte counters. The tables TBL_OBS_PORT_CNT, TBL_OBS_Q_CNT and TBL_OBS_DROP_CNT are read,
 // and read and cleared (ta_req_t.clr), through the table-access bus; layouts in ita_obs_pkg.
 // Table access: a request for an owned table is checked (index in range, not a write: else
-// a response with err the cycle after), then handed to its bank (both drop banks for the
-// drop table), which serves it in a slot without an event or claims one after CLAIM_WAIT
-// cycles; both drop banks issue it in the same cycle, so their counts are read together. The bank values are summed (32-bit halves, carry registered) and answered with one
-// o_ta_rsp pulse carrying the request's tag. A new request replaces one still in progress;
-// a bank result of the old one is then ignored. o_ta_rsp is zero outside its pulse.
-// Latency: the response 8 cycles after the request pulse when the bank has no events.
+// a response with err in the cycle after the request), then handed to its bank (both drop
+// banks for the drop table), which serves it in a slot without an event or claims one after
+// CLAIM_WAIT cycles, deferring that cycle's event; both drop banks issue it in one cycle, so
+// their counts are read together. The bank values are summed (32-bit halves, carry
+// registered) and answered with one o_ta_rsp pulse carrying the request's tag. A new
+// request replaces one in progress; a bank result of the old one is then ignored.
+// Latency: the response 8 cycles after the request pulse when the bank has no events; at
+// most 24 + (deferred events of its banks at the claim) under any event load.
 // Init: after reset every entry of every bank is written zero (one entry per cycle, all
 // banks together), then o_init_done rises; accesses wait for it.
 module ita_obs
@@ -136,8 +138,6 @@ module ita_obs
   logic [WAIT_W-1:0] wait_r;  // cycles waited for a slot, saturating at CLAIM_WAIT
   logic claim;
   logic all_got;  // every bank has returned: sum and answer
-  logic bad_r;  // answer err next cycle
-  logic [3:0] bad_tag_r;
 
   logic [NUM_BANKS-1:0] bank_ready;
   logic [NUM_BANKS-1:0] bank_go;  // issue in every bank of the access in the same cycle
@@ -163,9 +163,7 @@ module ita_obs
       pend_r <= '0;
       got_r  <= '0;
       wait_r <= '0;
-      bad_r  <= 1'b0;
     end else begin
-      bad_r <= bad_req;
       if (take_req) begin
         // A new request replaces the one in progress.
         act_r  <= 1'b1;
@@ -192,7 +190,6 @@ module ita_obs
       clr_r <= i_ta_req.clr;
       tag_r <= i_ta_req.tag;
     end
-    if (bad_req) bad_tag_r <= i_ta_req.tag;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -300,13 +297,14 @@ module ita_obs
     sum2.bytes = {sum1_hi_ab_r + sum1_hi_bb_r + HW'(sum1_lo_b_r[HW]), sum1_lo_b_r[HW-1:0]};
   end
 
-  // An err answer goes out the cycle after its request; a sum finishing in the same cycle
-  // belongs to a request that the erroneous one replaced, and is dropped.
+  // An err answer goes out the cycle after its request, straight from the request decode (a
+  // table id compare and small index compares, then this multiplexer); a sum finishing in
+  // the same cycle belongs to a request that the erroneous one replaced, and is dropped.
   always_comb begin : p_rsp
     rsp_nxt = '0;
-    if (bad_r) begin
+    if (bad_req) begin
       rsp_nxt.vld = 1'b1;
-      rsp_nxt.tag = bad_tag_r;
+      rsp_nxt.tag = i_ta_req.tag;
       rsp_nxt.err = 1'b1;
     end else if (sum1_vld_r) begin
       rsp_nxt.vld   = 1'b1;
