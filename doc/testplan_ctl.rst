@@ -54,8 +54,8 @@ reset_random  core resets of 24 to 80 core cycles at random times under random t
               reset are answered, with SLVERR (data 0) unless their answer was on B or R
               before the reset, and an OKAY only where an answer reached the front end;
               full register dump after every reset
-ta_b2b        as ta, the extra answers in the cycle right before the real one (known issue)
-reset_ctrl_ta control reset while a TA_CTRL write waits (known issue)
+ta_b2b        as ta, the extra answers in the cycle right before the real one
+reset_ctrl_ta control reset while a TA_CTRL write waits: the next write is served
 ============= ===============================================================================
 
 Counter engine (``make test TB=obs``, Edge-switch and Lab-min)
@@ -81,9 +81,9 @@ carry        entries preloaded just below 2**32 and 2**64, back-to-back events a
              carries of the 32-bit halves and the 64-bit wrap
 latency      a quiet read answered in cycle 8; under an event on every source in every
              cycle, the first access after a gap within CLAIM_WAIT + 10 cycles
-err_latency  error answers in cycle 1 (known issue: cycle 2)
-starve       three accesses to one bank under an unbroken burst longer than TA_TIMEOUT
-             (known issue)
+err_latency  error answers in cycle 1
+starve       three accesses to one bank under an unbroken burst longer than TA_TIMEOUT,
+             each answered before the timeout
 ============ ================================================================================
 
 Dual-clock FIFO (``make test TB=common_afifo`` and ``_pkt``, ``_small``)

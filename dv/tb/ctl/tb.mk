@@ -16,8 +16,8 @@ ctl_ARGS_random2 := +test=random +seed=41 +ops=800
 ctl_ARGS_reset := +test=reset +seed=5
 ctl_ARGS_reset_random := +test=reset_random +seed=10 +epochs=12
 # Late or spurious answers in the cycle right before the real one (legal on the bus: two units
-# answering in consecutive cycles); CTL's assertion a_rsp_pulse rejects it (known issue).
+# answering in consecutive cycles): the old-tag answer is ignored, the access ends with the real one.
 ctl_ARGS_ta_b2b := +test=ta +seed=6 +b2b
-# A control-domain reset while a TA_CTRL write waits for its answer: the register file keeps
-# waiting, drops the next request and answers it with the old access's outcome (known issue).
+# A control-domain reset while a TA_CTRL write waits for its answer: the next request is
+# served, never answered with the outcome of the access from before the reset.
 ctl_ARGS_reset_ctrl_ta := +test=reset +seed=7 +ctrl_ta_reset +verilator+error+limit+10

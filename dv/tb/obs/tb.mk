@@ -13,9 +13,9 @@ obs_ARGS_carry := +test=carry +seed=3
 # load (CLAIM_WAIT + 10).
 obs_ARGS_latency := +test=latency +seed=4
 # Error answers in the cycle after the request (chapter "Observability unit: counter
-# engine", Access rules); the engine answers in cycle 2 (known issue).
+# engine", Access rules).
 obs_ARGS_err_latency := +test=err_latency +seed=6
 # Accesses under an event in every cycle on every source for longer than TA_TIMEOUT: the
-# bounded wait of the chapter "Interfaces between units" against the counter engine's known
-# limitation (known issue).
+# bounded wait of the chapter "Interfaces between units": each access answered well within
+# TA_TIMEOUT.
 obs_ARGS_starve := +test=starve +seed=5
