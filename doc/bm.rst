@@ -398,5 +398,7 @@ that checks every byte it reads; random initial state, assertions on):
 * Latency, Edge-switch: descriptor to enqueue 2 cycles, last word to enqueue 3 (4 with a flush
   cycle), printed per frame by the bench.
 
-Not run: the project's BM/QM testbench (written by another engineer from this chapter), reset
-in the middle of traffic, the top-level tests, coverage, formal.
+The project's BM/QM testbench (``make test TB=bmqm`` and ``TB=bmqm_pd``, written by another
+engineer from this chapter; its runs are described in the test plan's buffer-manager chapter)
+covers reset in the middle of traffic and the bank rules; the top-level tests run the unit in
+the whole switch. Not run: coverage measurement, formal proofs of this unit.

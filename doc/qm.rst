@@ -252,5 +252,7 @@ cycle its first packet is enqueued. The bench counted each same-queue case (0, 1
 more packets) and back-to-back dequeues of one queue in those runs; per-queue order and the
 dequeued descriptors checked, every descriptor back in the free list at the end.
 
-Not run: the project's BM/QM testbench, reset in the middle of traffic, the top-level tests,
-coverage, formal.
+The project's BM/QM testbench (``make test TB=bmqm``, written by another engineer; its runs are
+in the test plan's buffer-manager chapter) covers same-queue enqueue and dequeue on empty and
+one-cell queues and reset in the middle of traffic; the top-level tests run the unit in the
+whole switch. Not run: coverage measurement, formal proofs of this unit.

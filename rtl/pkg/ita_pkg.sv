@@ -357,14 +357,14 @@ package ita_pkg;
     cell_ptr_t  cell_ptr;
     logic [1:0] word;      // word within the cell (0 where one word is one cell)
     logic       free;      // release the cell after this read (last word of a unicast cell)
-    logic       last;      // last cell of the frame
+    logic       last;      // final read of the frame; BM only returns it with the data
   } cell_rd_req_t;
 
   typedef struct packed {
     logic      vld;
     port_t     port;
     cell_ptr_t next;  // next cell of the frame (link entry of the cell read)
-    logic      last;
+    logic      last;  // the request's last flag
   } cell_rd_rsp_t;  // data word beside it: logic [CFG.CORE_W-1:0]
 
   // -----------------------------------------------------------------------------------------
