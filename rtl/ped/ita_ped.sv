@@ -1,0 +1,477 @@
+// ita_ped: packet editor and dispatcher, dispatcher path (the editor stages come later).
+//
+// Function: dequeue responses go into per-port read contexts (ita_ped_rdctx); a round robin
+// over the contexts that can read (pointer known, egress FIFO credit held) issues at most one
+// cell read per cycle to BM; the words that come back, BM_RD_LAT cycles later, pass the
+// editor stage boundary (ita_ped_edit) and the dispatcher (ita_ped_disp) into the port's
+// egress path (ita_ped_eport): core-side FIFO, gearbox, transmit FIFO into tx_clk and the
+// AXI4-Stream master; the CPU port's path ends in ctrl_clk as the trap stream with the trap
+// header in front of each frame. Unicast cells are freed by BM on their last read. Frames for
+// a disabled port are read and discarded and counted as DROP_TX_DISABLED.
+// Latency (idle, cycles): dequeue response to read request 1 (loaded and granted in the
+// response cycle, request register), read request to data BM_RD_LAT, editor stage 1,
+// dispatcher 1: the first word's write strobe into the egress FIFO is 3 + BM_RD_LAT cycles
+// after the dequeue response (6 with BM_RD_LAT = 3).
+// Handshakes: no ready towards QM (the scheduler's credits bound the descriptors) or BM (one
+// read per cycle at most); tready back-pressure on every egress stream; o_evt_drop is held
+// while i_evt_drop_busy.
+// Resets: i_rst_n (core), i_tx_rst_n (per MAC port), i_ctrl_rst_n are the synchronous resets
+// of their domains; any of them may be asserted at any time.
+module ita_ped
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+  import ita_ped_pkg::*;
+#(
+    parameter cfg_t CFG = CFG_EDGE,
+    // Cycles from o_rd_req to i_rd_rsp / i_rd_data: BM's ita_bm_pkg::BM_RD_LAT, which the top
+    // passes in
+    parameter int unsigned BM_RD_LAT = 3,
+    localparam int unsigned NP = all_ports(CFG),
+    localparam int unsigned NM = CFG.NPORTS
+) (
+    // Core clock and reset
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    // Dequeue responses from the queue manager
+    input  deq_rsp_t                            i_deq_rsp,
+    // To the scheduler: descriptor slot freed (credit) and pause level, per port
+    output logic         [        NP-1:0]       o_credit_ret,
+    output logic         [        NP-1:0]       o_pause,
+    // Cell reads to BM and their responses
+    output cell_rd_req_t                        o_rd_req,
+    input  cell_rd_rsp_t                        i_rd_rsp,
+    input  logic         [CFG.CORE_W-1:0]       i_rd_data,
+    // Transmit enable per MAC port (CTL register)
+    input  logic         [        NM-1:0]       i_tx_enable,
+    // Table access
+    input  ta_req_t                             i_ta_req,
+    output ta_rsp_t                             o_ta_rsp,
+    // Events: transmitted frames; DROP_TX_DISABLED drops (held while busy)
+    output cnt_evt_t                            o_evt_tx,
+    output cnt_evt_t                            o_evt_drop,
+    input  logic                                i_evt_drop_busy,
+    // Interrupt event: transmit underrun (never expected)
+    output logic                                o_irq_underrun,
+    // MAC egress ports (tx_clk per port)
+    input  logic         [        NM-1:0]       i_tx_clk,
+    input  logic         [        NM-1:0]       i_tx_rst_n,
+    output logic         [        NM-1:0]       o_tx_tvalid,
+    input  logic         [        NM-1:0]       i_tx_tready,
+    output logic         [        NM-1:0][63:0] o_tx_tdata,
+    output logic         [        NM-1:0][ 7:0] o_tx_tkeep,
+    output logic         [        NM-1:0]       o_tx_tlast,
+    output logic         [        NM-1:0]       o_tx_tuser,
+    input  logic         [        NM-1:0]       i_tx_pause,
+    // CPU trap stream (ctrl_clk)
+    input  logic                                i_ctrl_clk,
+    input  logic                                i_ctrl_rst_n,
+    output logic                                o_trap_tvalid,
+    input  logic                                i_trap_tready,
+    output logic         [          63:0]       o_trap_tdata,
+    output logic         [           7:0]       o_trap_tkeep,
+    output logic                                o_trap_tlast,
+    output logic                                o_trap_tuser
+);
+
+  localparam int unsigned PIW = (NP > 1) ? $clog2(NP) : 1;
+  localparam int unsigned LAT = BM_RD_LAT;
+
+  if (!cfg_check(CFG)) begin : g_cfg_error
+    $error("ita_ped: configuration CFG fails cfg_check");
+  end
+  if (BM_RD_LAT < 1 || BM_RD_LAT > 8) begin : g_lat_error
+    $error("ita_ped: BM_RD_LAT must be 1 to 8");
+  end
+  if (words_per_cell(CFG) > 4) begin : g_wpc_error
+    $error("ita_ped: at most four core words per cell (cell_rd_req_t.word)");
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Read contexts
+  // -----------------------------------------------------------------------------------------
+  logic        [ NP-1:0]      slot_free;
+  logic        [ NP-1:0]      eg_avail;
+  logic                       drop_room;
+  logic        [ NP-1:0]      req;
+  cell_ptr_t   [ NP-1:0]      req_ptr;
+  logic        [ NP-1:0][1:0] req_word;
+  logic        [ NP-1:0]      req_free;
+  logic        [ NP-1:0]      req_last;
+  ped_rd_tag_t [ NP-1:0]      req_tag;
+  logic        [ NP-1:0]      gnt;
+  logic        [PIW-1:0]      gnt_idx;
+  logic                       gnt_vld;
+  logic        [ NP-1:0]      nxt_arrive;
+  ped_rd_tag_t                tag_q      [LAT+1];  // tag_q[k]: tag of the read issued k cycles ago
+
+  for (genvar p = 0; p < NP; p++) begin : g_ctx
+    logic tx_en;
+    if (p < NM) begin : g_mac
+      assign tx_en = i_tx_enable[p];
+    end else begin : g_cpu
+      assign tx_en = 1'b1;
+    end
+
+    ita_ped_rdctx #(
+        .CFG (CFG),
+        .PORT(p)
+    ) u_ctx (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_dq_vld    (i_deq_rsp.vld && (i_deq_rsp.port == port_t'(p))),
+        .i_dq_pkt    (i_deq_rsp.pkt),
+        .o_slot_free (slot_free[p]),
+        .i_tx_enable (tx_en),
+        .i_eg_avail  (eg_avail[p]),
+        .i_drop_room (drop_room),
+        .o_req       (req[p]),
+        .o_ptr       (req_ptr[p]),
+        .o_word      (req_word[p]),
+        .o_free      (req_free[p]),
+        .o_last      (req_last[p]),
+        .o_tag       (req_tag[p]),
+        .i_gnt       (gnt[p]),
+        .i_nxt_arrive(nxt_arrive[p]),
+        .i_nxt_ptr   (i_rd_rsp.next)
+    );
+
+    assign nxt_arrive[p] = tag_q[LAT].w.vld && tag_q[LAT].want_next &&
+                           (tag_q[LAT].w.port == port_t'(p));
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Cell read arbitration: one read per cycle, round robin over the ports that can read
+  // -----------------------------------------------------------------------------------------
+  ita_rr_arb #(
+      .N (NP),
+      .IW(PIW)
+  ) u_rd_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (req),
+      .i_take   (1'b1),
+      .o_gnt    (gnt),
+      .o_gnt_idx(gnt_idx),
+      .o_gnt_vld(gnt_vld)
+  );
+
+  cell_rd_req_t rd_req_r;
+  cell_rd_req_t sel_req;
+  ped_rd_tag_t  sel_tag;
+
+  // One-hot select of the granted context's read.
+  always_comb begin
+    sel_req = '0;
+    sel_tag = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (gnt[p]) begin
+        sel_req.cell_ptr = sel_req.cell_ptr | req_ptr[p];
+        sel_req.word     = sel_req.word | req_word[p];
+        sel_req.free     = sel_req.free | req_free[p];
+        sel_req.last     = sel_req.last | req_last[p];
+        sel_tag          = sel_tag | req_tag[p];
+      end
+    end
+    sel_req.vld  = gnt_vld;
+    sel_req.port = port_t'(gnt_idx);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_r.vld   <= 1'b0;
+      tag_q[0].w.vld <= 1'b0;
+    end else begin
+      rd_req_r.vld   <= sel_req.vld;
+      tag_q[0].w.vld <= sel_req.vld;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (gnt_vld) begin
+      rd_req_r.port      <= sel_req.port;
+      rd_req_r.cell_ptr  <= sel_req.cell_ptr;
+      rd_req_r.word      <= sel_req.word;
+      rd_req_r.free      <= sel_req.free;
+      rd_req_r.last      <= sel_req.last;
+      tag_q[0].w.bad     <= 1'b0;
+      tag_q[0].w.port    <= sel_tag.w.port;
+      tag_q[0].w.sop     <= sel_tag.w.sop;
+      tag_q[0].w.eop     <= sel_tag.w.eop;
+      tag_q[0].w.discard <= sel_tag.w.discard;
+      tag_q[0].w.last_b  <= sel_tag.w.last_b;
+      tag_q[0].w.pkt     <= sel_tag.w.pkt;
+      tag_q[0].want_next <= sel_tag.want_next;
+    end
+  end
+
+  assign o_rd_req = rd_req_r;
+
+  // Tags follow the reads to BM's response.
+  for (genvar k = 1; k <= LAT; k++) begin : g_tag
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tag_q[k].w.vld <= 1'b0;
+      end else begin
+        tag_q[k].w.vld <= tag_q[k-1].w.vld;
+      end
+    end
+
+    // The descriptor check (cell count against length) takes the first stage: it is off the
+    // request path, which has the whole cycle for the arbitration.
+    always_ff @(posedge i_clk) begin
+      if (tag_q[k-1].w.vld) begin
+        tag_q[k].w.port    <= tag_q[k-1].w.port;
+        tag_q[k].w.sop     <= tag_q[k-1].w.sop;
+        tag_q[k].w.eop     <= tag_q[k-1].w.eop;
+        tag_q[k].w.discard <= tag_q[k-1].w.discard;
+        tag_q[k].w.bad     <= (k == 1) ? desc_bad(tag_q[k-1].w.pkt) : tag_q[k-1].w.bad;
+        tag_q[k].w.last_b  <= tag_q[k-1].w.last_b;
+        tag_q[k].w.pkt     <= tag_q[k-1].w.pkt;
+        tag_q[k].want_next <= tag_q[k-1].want_next;
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // DROP_TX_DISABLED events: queued at the final read of a discarded frame (a discarded frame
+  // takes its final read only with room here), emitted while the merge is not busy
+  // -----------------------------------------------------------------------------------------
+  logic drop_push;
+  logic drop_vld;
+  len_t drop_len;
+  logic [$clog2(DROP_EVT_SLOTS):0] drop_count;
+
+  assign drop_push = gnt_vld && sel_tag.w.discard && sel_tag.w.eop;
+
+  ita_sync_fifo #(
+      .W($bits(len_t)),
+      .D(DROP_EVT_SLOTS)
+  ) u_drop_fifo (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_wvalid(drop_push),
+      .o_wready(drop_room),
+      .i_wdata (sel_tag.w.pkt.len),
+      .o_rvalid(drop_vld),
+      .i_rready(drop_vld && !i_evt_drop_busy),
+      .o_rdata (drop_len),
+      .o_count (drop_count)
+  );
+
+  always_comb begin
+    o_evt_drop       = '0;
+    o_evt_drop.vld   = drop_vld;
+    o_evt_drop.idx   = 8'(DROP_TX_DISABLED);
+    o_evt_drop.bytes = drop_len;
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Editor stage boundary and dispatcher
+  // -----------------------------------------------------------------------------------------
+  ped_word_t                    ed_w;
+  logic        [CFG.CORE_W-1:0] ed_data;
+  logic        [        NP-1:0] eg_wvalid;
+  ped_eg_ctl_t                  eg_wctl;
+  logic        [CFG.CORE_W-1:0] eg_wdata;
+  logic                         hdr_vld;
+  logic        [TRAP_HDR_W-1:0] hdr;
+
+  ita_ped_edit #(
+      .CFG(CFG)
+  ) u_edit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_w    (tag_q[LAT].w),
+      .i_data (i_rd_data),
+      .o_w    (ed_w),
+      .o_data (ed_data)
+  );
+
+  ita_ped_disp #(
+      .CFG(CFG)
+  ) u_disp (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_w      (ed_w),
+      .i_data   (ed_data),
+      .o_wvalid (eg_wvalid),
+      .o_wctl   (eg_wctl),
+      .o_wdata  (eg_wdata),
+      .o_hdr_vld(hdr_vld),
+      .o_hdr    (hdr),
+      .o_evt_tx (o_evt_tx)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Egress paths
+  // -----------------------------------------------------------------------------------------
+  logic [NP-1:0] rd_take;
+  logic [NP-1:0] underrun;
+
+  for (genvar p = 0; p < NP; p++) begin : g_eport
+    assign rd_take[p] = gnt[p] && !req_tag[p].w.discard;
+
+    if (p < NM) begin : g_mac
+      ita_ped_eport #(
+          .CFG      (CFG),
+          .IS_CPU   (1'b0),
+          .BM_RD_LAT(BM_RD_LAT)
+      ) u_eport (
+          .i_clk     (i_clk),
+          .i_rst_n   (i_rst_n),
+          .i_rd_take (rd_take[p]),
+          .o_eg_avail(eg_avail[p]),
+          .i_wvalid  (eg_wvalid[p]),
+          .i_wctl    (eg_wctl),
+          .i_wdata   (eg_wdata),
+          .i_hdr_vld (1'b0),
+          .i_hdr     ('0),
+          .o_pause   (o_pause[p]),
+          .o_underrun(underrun[p]),
+          .i_tx_clk  (i_tx_clk[p]),
+          .i_tx_rst_n(i_tx_rst_n[p]),
+          .o_tvalid  (o_tx_tvalid[p]),
+          .i_tready  (i_tx_tready[p]),
+          .o_tdata   (o_tx_tdata[p]),
+          .o_tkeep   (o_tx_tkeep[p]),
+          .o_tlast   (o_tx_tlast[p]),
+          .o_tuser   (o_tx_tuser[p]),
+          .i_tx_pause(i_tx_pause[p])
+      );
+    end else begin : g_cpu
+      ita_ped_eport #(
+          .CFG      (CFG),
+          .IS_CPU   (1'b1),
+          .BM_RD_LAT(BM_RD_LAT)
+      ) u_eport (
+          .i_clk     (i_clk),
+          .i_rst_n   (i_rst_n),
+          .i_rd_take (rd_take[p]),
+          .o_eg_avail(eg_avail[p]),
+          .i_wvalid  (eg_wvalid[p]),
+          .i_wctl    (eg_wctl),
+          .i_wdata   (eg_wdata),
+          .i_hdr_vld (hdr_vld),
+          .i_hdr     (hdr),
+          .o_pause   (o_pause[p]),
+          .o_underrun(underrun[p]),
+          .i_tx_clk  (i_ctrl_clk),
+          .i_tx_rst_n(i_ctrl_rst_n),
+          .o_tvalid  (o_trap_tvalid),
+          .i_tready  (i_trap_tready),
+          .o_tdata   (o_trap_tdata),
+          .o_tkeep   (o_trap_tkeep),
+          .o_tlast   (o_trap_tlast),
+          .o_tuser   (o_trap_tuser),
+          .i_tx_pause(1'b0)
+      );
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Credits to the scheduler, interrupt event
+  // -----------------------------------------------------------------------------------------
+  logic [NP-1:0] credit_ret_r;
+  logic          irq_underrun_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_ret_r   <= '0;
+      irq_underrun_r <= 1'b0;
+    end else begin
+      credit_ret_r   <= slot_free;
+      irq_underrun_r <= (underrun != '0);
+    end
+  end
+
+  assign o_credit_ret   = credit_ret_r;
+  assign o_irq_underrun = irq_underrun_r;
+
+  // -----------------------------------------------------------------------------------------
+  // Table access: TBL_PED_NHOP (next hop, rewrite half) belongs to the editor, which is not
+  // in this release: requests are answered at once with an error
+  // -----------------------------------------------------------------------------------------
+  ta_rsp_t ta_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ta_rsp_r <= '0;
+    end else begin
+      ta_rsp_r <= '0;
+      if (i_ta_req.vld && (i_ta_req.table_id == TBL_PED_NHOP)) begin
+        ta_rsp_r.vld <= 1'b1;
+        ta_rsp_r.tag <= i_ta_req.tag;
+        ta_rsp_r.err <= 1'b1;
+      end
+    end
+  end
+
+  assign o_ta_rsp = ta_rsp_r;
+
+  logic unused_in;
+  assign unused_in = ^{i_ta_req.wr, i_ta_req.clr, i_ta_req.index, i_ta_req.wdata,
+                       i_deq_rsp.queue, i_rd_rsp.last, drop_count};
+
+  // -----------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------
+  // BM answers every read exactly BM_RD_LAT cycles later, for the same port.
+  a_rsp_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp.vld == tag_q[LAT].w.vld)
+  else $error("ita_ped: cell read response out of step with the requests");
+
+  a_rsp_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_rsp.vld |-> (i_rd_rsp.port == tag_q[LAT].w.port))
+  else $error("ita_ped: cell read response for another port");
+
+  a_deq_port_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_deq_rsp.vld |-> (int'(i_deq_rsp.port) < NP))
+  else $error("ita_ped: dequeue response for a port out of range");
+
+  a_rd_ptr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_req.vld |-> (int'(o_rd_req.cell_ptr) < CFG.NCELLS))
+  else $error("ita_ped: cell read outside the buffer");
+
+  a_drop_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_push |-> drop_room)
+  else $error("ita_ped: drop event queue overflow");
+
+  a_drop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_drop.vld && i_evt_drop_busy |=> o_evt_drop.vld && $stable(
+      o_evt_drop
+  ))
+  else $error("ita_ped: drop event changed while the merge was busy");
+
+  a_gnt_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_vld |-> gnt[gnt_idx])
+  else $error("ita_ped: grant index and grant vector disagree");
+
+  // The premise of the rate rule: a context that requests is granted within all_ports - 1
+  // cycles (the round robin lets every other context go at most once before it). Counters for
+  // the assertion only: simulation keeps them, synthesis has no use for them.
+`ifndef SYNTHESIS
+  logic [7:0] wait_sh_r[NP];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (!i_rst_n || !req[p] || gnt[p]) begin
+        wait_sh_r[p] <= '0;
+      end else begin
+        wait_sh_r[p] <= wait_sh_r[p] + 8'd1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_wait_check
+    a_rd_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req[p] && !gnt[p] |-> (32'(wait_sh_r[p]) < NP - 1))
+    else $error("ita_ped: read request of port %0d waited %0d cycles", p, wait_sh_r[p]);
+  end
+`endif
+
+endmodule : ita_ped

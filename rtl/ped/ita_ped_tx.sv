@@ -1,0 +1,161 @@
+// ita_ped_tx: transmit side of one egress port, in the port's clock (tx_clk, or ctrl_clk for
+// the CPU trap stream).
+//
+// Function: reads beats from the transmit FIFO and drives the AXI4-Stream master through a
+// two-entry registered slice: tdata, tkeep (partial only on the last beat), tlast, tuser
+// (abort: the frame is bad). Frame integrity across resets: after this domain's reset the
+// reader drops beats until a frame's first beat (the core side may still be writing the tail
+// of a frame); when the core domain enters reset in the middle of a frame (its reset seen
+// here through ita_reset_sync, the same way the transmit FIFO sees it), the frame is ended
+// with one extra beat carrying tlast and tuser.
+// Pause: i_pause (the MAC's level in this clock: do not start a new frame) holds a frame's
+// first beat in the FIFO; a frame that has started is sent to its end.
+// Underrun: a frame that has started is never found with an empty FIFO before its last beat
+// while the output slice can take a beat (the dispatcher's rate rule); an occurrence is
+// asserted and reported by toggling o_underrun_tgl.
+// Latency: one cycle from the FIFO head to tvalid.
+// Handshakes: FIFO first-word-fall-through (o_rready pops); AXI4-Stream valid/ready, data
+// held while tvalid and not tready.
+module ita_ped_tx
+  import ita_ped_pkg::*;
+(
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    // Reset of the core domain (asynchronous here, synchronized inside)
+    input  logic             i_core_rst_n,
+    // Pause level of the MAC (this clock): no new frame starts while high
+    input  logic             i_pause,
+    // Transmit FIFO read side
+    input  logic             i_rvalid,
+    input  ped_beat_t        i_rbeat,
+    output logic             o_rready,
+    // AXI4-Stream master
+    output logic             o_tvalid,
+    input  logic             i_tready,
+    output logic      [63:0] o_tdata,
+    output logic      [ 7:0] o_tkeep,
+    output logic             o_tlast,
+    output logic             o_tuser,
+    // Underrun event, toggled (level, crosses by a two-flop synchronizer)
+    output logic             o_underrun_tgl
+);
+
+  logic      core_up_n;  // core domain out of reset, synchronous to i_clk (1 = up)
+  logic      in_frame_r;  // a frame's first beat was read, its last one not yet
+  logic      abort_r;  // the core domain reset in the middle of a frame: abort beat pending
+  logic      abort_now;
+  logic      sl_valid;
+  logic      sl_ready;
+  ped_axis_t sl_data;
+  ped_axis_t out_data;
+  logic      pass;  // a FIFO beat goes to the slice
+  logic      drop;  // a FIFO beat before any frame start is dropped
+  logic      underrun;
+  logic      underrun_q;
+  logic      tgl_r;
+
+  ita_reset_sync u_core_rst (
+      .i_clk  (i_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(core_up_n)
+  );
+
+  assign abort_now = abort_r || (in_frame_r && !core_up_n);
+  assign pass      = !abort_now && i_rvalid && (in_frame_r || (i_rbeat.sop && !i_pause));
+  assign drop      = !abort_now && i_rvalid && !in_frame_r && !i_rbeat.sop;
+  assign o_rready  = (pass && sl_ready) || drop;
+
+  always_comb begin
+    sl_valid = abort_now || pass;
+    sl_data  = '0;
+    if (abort_now) begin
+      sl_data.last = 1'b1;
+      sl_data.user = 1'b1;
+      sl_data.keep = 8'h01;
+    end else begin
+      sl_data.last = i_rbeat.last;
+      sl_data.user = i_rbeat.user;
+      sl_data.keep = i_rbeat.last ? keep_of(i_rbeat.nb_m1) : 8'hff;
+      sl_data.data = i_rbeat.data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_frame_r <= 1'b0;
+      abort_r    <= 1'b0;
+    end else if (abort_now) begin
+      in_frame_r <= 1'b0;
+      abort_r    <= !sl_ready;
+    end else if (pass && sl_ready) begin
+      in_frame_r <= !i_rbeat.last;
+    end
+  end
+
+  ita_skid_buf #(
+      .W($bits(ped_axis_t))
+  ) u_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sl_valid),
+      .o_ready(sl_ready),
+      .i_data (sl_data),
+      .o_valid(o_tvalid),
+      .i_ready(i_tready),
+      .o_data (out_data)
+  );
+
+  assign o_tdata  = out_data.data;
+  assign o_tkeep  = out_data.keep;
+  assign o_tlast  = out_data.last;
+  assign o_tuser  = out_data.user;
+
+  // Underrun: inside a frame, the slice can take a beat and the FIFO has none.
+  assign underrun = in_frame_r && !abort_now && sl_ready && !i_rvalid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      underrun_q <= 1'b0;
+      tgl_r      <= 1'b0;
+    end else begin
+      underrun_q <= underrun;
+      if (underrun && !underrun_q) begin
+        tgl_r <= !tgl_r;
+      end
+    end
+  end
+
+  assign o_underrun_tgl = tgl_r;
+
+  // -----------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------
+  a_no_underrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !underrun)
+  else $error("ita_ped_tx: transmit FIFO empty in the middle of a frame");
+
+  // Without a core reset, frames arrive whole: no first beat inside a frame.
+  a_no_sop_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !core_up_n)
+      in_frame_r && i_rvalid |-> !i_rbeat.sop)
+  else $error("ita_ped_tx: frame start inside a frame");
+
+  a_axis_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && !i_tready |=> o_tvalid && $stable(
+      {o_tdata, o_tkeep, o_tlast, o_tuser}
+  ))
+  else $error("ita_ped_tx: AXI4-Stream beat changed while not taken");
+
+  // A frame starts only while pause is low.
+  a_no_start_paused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sl_valid && sl_ready && !in_frame_r && !abort_now |-> !i_pause)
+  else $error("ita_ped_tx: frame started while paused");
+
+  a_keep_full_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && !o_tlast |-> (o_tkeep == 8'hff))
+  else $error("ita_ped_tx: partial tkeep before the last beat");
+
+endmodule : ita_ped_tx

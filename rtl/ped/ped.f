@@ -1,0 +1,8 @@
+ita_ped_pkg.sv
+ita_ped_rdctx.sv
+ita_ped_edit.sv
+ita_ped_disp.sv
+ita_ped_gearbox.sv
+ita_ped_tx.sv
+ita_ped_eport.sv
+ita_ped.sv
