@@ -83,6 +83,430 @@ module ita_esw
     $error("ita_esw: configuration CFG fails cfg_check");
   end
 
-  // The units are instantiated here as they are integrated.
+  localparam int unsigned NP = CFG.NPORTS;
+  localparam int unsigned NQ_ALL = total_queues(CFG);
+  localparam int unsigned BM_RD_LAT = ita_bm_pkg::BM_RD_LAT;  // cell read request to data
+
+  // -----------------------------------------------------------------------------------------
+  // Resets: one synchronizer per domain; every unit uses the synchronized reset
+  // -----------------------------------------------------------------------------------------
+  logic          core_rst_n;
+  logic          ctrl_rst_n;
+  logic [NP-1:0] rx_rst_n;
+  logic [NP-1:0] tx_rst_n;
+
+  ita_reset_sync u_core_rst (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(core_rst_n)
+  );
+
+  ita_reset_sync u_ctrl_rst (
+      .i_clk  (i_ctrl_clk),
+      .i_rst_n(i_ctrl_rst_n),
+      .o_rst_n(ctrl_rst_n)
+  );
+
+  for (genvar p = 0; p < NP; p++) begin : g_port_rst
+    ita_reset_sync u_rx_rst (
+        .i_clk  (i_rx_clk[p]),
+        .i_rst_n(i_rx_rst_n[p]),
+        .o_rst_n(rx_rst_n[p])
+    );
+    ita_reset_sync u_tx_rst (
+        .i_clk  (i_tx_clk[p]),
+        .i_rst_n(i_tx_rst_n[p]),
+        .o_rst_n(tx_rst_n[p])
+    );
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Nets between the units
+  // -----------------------------------------------------------------------------------------
+  // Control unit outputs
+  ta_req_t                         ta_req;
+  ta_rsp_t                         ta_rsp;
+  ts_t                             ts;
+  logic          [         NP-1:0] rx_enable;
+  len_t          [         NP-1:0] max_len;
+  logic          [         NP-1:0] tx_enable;
+  mac_t                            router_mac;
+  logic          [NUM_IRQ_EVT-1:0] irq_evt;
+  logic                            init_done;
+  // Table-access responses of the units (ORed into ta_rsp)
+  ta_rsp_t                         ing_ta_rsp;
+  ta_rsp_t                         rsv_ta_rsp;
+  ta_rsp_t                         em_ta_rsp;
+  ta_rsp_t                         bm_ta_rsp;
+  ta_rsp_t                         qm_ta_rsp;
+  ta_rsp_t                         sch_ta_rsp;
+  ta_rsp_t                         ped_ta_rsp;
+  ta_rsp_t                         obs_ta_rsp;
+  // Init sweeps
+  logic                            rsv_init_done;
+  logic                            em_init_done;
+  logic                            bm_init_done;
+  logic                            qm_init_done;
+  logic                            obs_init_done;
+  // Core bus ING -> PRS
+  logic                            ing_vld;
+  logic                            ing_rdy;
+  logic          [ CFG.CORE_W-1:0] ing_data;
+  core_ctl_t                       ing_ctl;
+  // Words PRS -> BM
+  logic                            prs_vld;
+  logic                            prs_rdy;
+  logic          [ CFG.CORE_W-1:0] prs_data;
+  core_ctl_t                       prs_ctl;
+  // Parse result PRS -> RSV, credits BM -> PRS
+  logic                            res_vld;
+  parse_result_t                   res;
+  logic                            res_credit;
+  logic                            res_hold;
+  // Lookups RSV <-> EM
+  logic                            lkp_vld;
+  em_key_t                         lkp_dkey;
+  em_key_t                         lkp_skey;
+  logic                            lkp_learn;
+  logic                            em_vld;
+  em_result_t                      em_dst;
+  em_result_t                      em_src;
+  logic                            em_ta_stall;
+  logic                            rsv_ta_stall;
+  // Descriptor RSV -> BM
+  logic                            desc_vld;
+  pkt_desc_t                       desc;
+  // Queueing BM -> QM <-> SCH -> PED
+  enq_req_t                        enq;
+  pd_cnt_t                         pd_free;
+  deq_req_t                        deq_req;
+  deq_rsp_t                        deq_rsp;
+  pd_cnt_t       [     NQ_ALL-1:0] q_pkts;
+  logic          [           NP:0] credit_ret;
+  logic          [           NP:0] pause;
+  // Cell reads PED <-> BM
+  cell_rd_req_t                    rd_req;
+  cell_rd_rsp_t                    rd_rsp;
+  logic          [ CFG.CORE_W-1:0] rd_data;
+  // Events
+  evt_bus_t                        evt;
+  cnt_evt_t                        ped_evt_drop;
+  logic                            ped_evt_drop_busy;
+  // Interrupt event pulses
+  logic                            irq_ing_drop;
+  logic                            irq_prs_malformed;
+  logic                            irq_bm_exhausted;
+  logic                            irq_bm_no_pd;
+  logic                            irq_ped_underrun;
+  logic                            irq_rsv_trap;
+
+  // -----------------------------------------------------------------------------------------
+  // CTL: AXI4-Lite, register file, table access, interrupts
+  // -----------------------------------------------------------------------------------------
+  ita_ctl #(
+      .CFG(CFG)
+  ) u_ctl (
+      .i_core_clk   (i_core_clk),
+      .i_core_rst_n (core_rst_n),
+      .i_ctrl_clk   (i_ctrl_clk),
+      .i_ctrl_rst_n (ctrl_rst_n),
+      .i_axi_awvalid(i_axi_awvalid),
+      .o_axi_awready(o_axi_awready),
+      .i_axi_awaddr (i_axi_awaddr),
+      .i_axi_awprot (i_axi_awprot),
+      .i_axi_wvalid (i_axi_wvalid),
+      .o_axi_wready (o_axi_wready),
+      .i_axi_wdata  (i_axi_wdata),
+      .i_axi_wstrb  (i_axi_wstrb),
+      .o_axi_bvalid (o_axi_bvalid),
+      .i_axi_bready (i_axi_bready),
+      .o_axi_bresp  (o_axi_bresp),
+      .i_axi_arvalid(i_axi_arvalid),
+      .o_axi_arready(o_axi_arready),
+      .i_axi_araddr (i_axi_araddr),
+      .i_axi_arprot (i_axi_arprot),
+      .o_axi_rvalid (o_axi_rvalid),
+      .i_axi_rready (i_axi_rready),
+      .o_axi_rdata  (o_axi_rdata),
+      .o_axi_rresp  (o_axi_rresp),
+      .o_irq        (o_irq),
+      .o_ta_req     (ta_req),
+      .i_ta_rsp     (ta_rsp),
+      .i_irq_evt    (irq_evt),
+      .i_init_done  (init_done),
+      .o_rx_enable  (rx_enable),
+      .o_max_len    (max_len),
+      .o_tx_enable  (tx_enable),
+      .o_router_mac (router_mac),
+      .o_ts         (ts)
+  );
+
+  // Exactly one unit answers an access; the others drive zeros.
+  assign ta_rsp = ing_ta_rsp | rsv_ta_rsp | em_ta_rsp | bm_ta_rsp | qm_ta_rsp | sch_ta_rsp |
+      ped_ta_rsp | obs_ta_rsp;
+
+  assign init_done = rsv_init_done & em_init_done & bm_init_done & qm_init_done & obs_init_done;
+
+  always_comb begin
+    irq_evt                    = '0;
+    irq_evt[IRQ_ING_DROP]      = irq_ing_drop;
+    irq_evt[IRQ_PRS_MALFORMED] = irq_prs_malformed;
+    irq_evt[IRQ_BM_EXHAUSTED]  = irq_bm_exhausted;
+    irq_evt[IRQ_BM_NO_PD]      = irq_bm_no_pd;
+    irq_evt[IRQ_PED_UNDERRUN]  = irq_ped_underrun;
+    irq_evt[IRQ_RSV_TRAP]      = irq_rsv_trap;
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // ING: ingress aggregator
+  // -----------------------------------------------------------------------------------------
+  ita_ing #(
+      .CFG(CFG)
+  ) u_ing (
+      .i_core_clk    (i_core_clk),
+      .i_core_rst_n  (core_rst_n),
+      .i_rx_clk      (i_rx_clk),
+      .i_rx_rst_n    (rx_rst_n),
+      .i_rx_tvalid   (i_rx_tvalid),
+      .i_rx_tdata    (i_rx_tdata),
+      .i_rx_tkeep    (i_rx_tkeep),
+      .i_rx_tlast    (i_rx_tlast),
+      .i_rx_tuser    (i_rx_tuser),
+      .i_ctrl_clk    (i_ctrl_clk),
+      .i_ctrl_rst_n  (ctrl_rst_n),
+      .i_inj_tvalid  (i_inj_tvalid),
+      .o_inj_tready  (o_inj_tready),
+      .i_inj_tdata   (i_inj_tdata),
+      .i_inj_tkeep   (i_inj_tkeep),
+      .i_inj_tlast   (i_inj_tlast),
+      .i_rx_enable   (rx_enable),
+      .i_max_len     (max_len),
+      .i_init_done   (init_done),
+      .i_ts          (ts),
+      .i_ta_req      (ta_req),
+      .o_ta_rsp      (ing_ta_rsp),
+      .o_core_vld    (ing_vld),
+      .i_core_rdy    (ing_rdy),
+      .o_core_data   (ing_data),
+      .o_core_ctl    (ing_ctl),
+      .o_evt_rx      (evt.rx),
+      .o_evt_drop_ing(evt.drop_ing),
+      .o_irq_drop    (irq_ing_drop)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // PRS: header parser
+  // -----------------------------------------------------------------------------------------
+  // A table access that claims a lookup slot holds the next parse result one cycle.
+  assign res_hold = em_ta_stall | rsv_ta_stall;
+
+  ita_prs #(
+      .CFG(CFG)
+  ) u_prs (
+      .i_clk          (i_core_clk),
+      .i_rst_n        (core_rst_n),
+      .i_vld          (ing_vld),
+      .o_rdy          (ing_rdy),
+      .i_data         (ing_data),
+      .i_ctl          (ing_ctl),
+      .o_vld          (prs_vld),
+      .i_rdy          (prs_rdy),
+      .o_data         (prs_data),
+      .o_ctl          (prs_ctl),
+      .o_res_vld      (res_vld),
+      .o_res          (res),
+      .i_res_credit   (res_credit),
+      .i_res_hold     (res_hold),
+      .o_irq_malformed(irq_prs_malformed)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // RSV and EM: lookups and the forwarding decision
+  // -----------------------------------------------------------------------------------------
+  ita_rsv #(
+      .CFG(CFG)
+  ) u_rsv (
+      .i_clk       (i_core_clk),
+      .i_rst_n     (core_rst_n),
+      .i_res_vld   (res_vld),
+      .i_res       (res),
+      .i_router_mac(router_mac),
+      .o_lkp_vld   (lkp_vld),
+      .o_lkp_dkey  (lkp_dkey),
+      .o_lkp_skey  (lkp_skey),
+      .o_lkp_learn (lkp_learn),
+      .i_em_vld    (em_vld),
+      .i_em_dst    (em_dst),
+      .i_em_src    (em_src),
+      .i_ta_req    (ta_req),
+      .o_ta_rsp    (rsv_ta_rsp),
+      .o_ta_stall  (rsv_ta_stall),
+      .o_desc_vld  (desc_vld),
+      .o_desc      (desc),
+      .o_irq_trap  (irq_rsv_trap),
+      .o_init_done (rsv_init_done)
+  );
+
+  // Learning and aging are not in this release: the maintenance ports are idle and their
+  // outputs unused.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ita_em #(
+      .CFG(CFG)
+  ) u_em (
+      .i_clk         (i_core_clk),
+      .i_rst_n       (core_rst_n),
+      .i_lkp_vld     (lkp_vld),
+      .i_lkp_dkey    (lkp_dkey),
+      .i_lkp_skey    (lkp_skey),
+      .i_lkp_learn   (lkp_learn),
+      .o_res_vld     (em_vld),
+      .o_res_dst     (em_dst),
+      .o_res_src     (em_src),
+      .i_ta_req      (ta_req),
+      .o_ta_rsp      (em_ta_rsp),
+      .o_ta_stall    (em_ta_stall),
+      .i_mnt_wr_vld  (1'b0),
+      .o_mnt_wr_rdy  (),
+      .i_mnt_wr_tbl  (ita_em_pkg::em_tbl_e'(0)),
+      .i_mnt_wr_idx  ('0),
+      .i_mnt_wr_entry('0),
+      .i_mnt_rd_vld  (1'b0),
+      .o_mnt_rd_rdy  (),
+      .i_mnt_rd_tbl  (ita_em_pkg::em_tbl_e'(0)),
+      .i_mnt_rd_idx  ('0),
+      .o_mnt_rd_vld  (),
+      .o_mnt_rd_entry(),
+      .o_mnt_rd_hit  (),
+      .i_mnt_hit_vld (1'b0),
+      .o_mnt_hit_rdy (),
+      .i_mnt_hit_tbl (ita_em_pkg::em_tbl_e'(0)),
+      .i_mnt_hit_idx ('0),
+      .i_mnt_hit_val (1'b0),
+      .o_init_done   (em_init_done)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // -----------------------------------------------------------------------------------------
+  // BM: buffer manager
+  // -----------------------------------------------------------------------------------------
+  ita_bm #(
+      .CFG(CFG)
+  ) u_bm (
+      .i_clk              (i_core_clk),
+      .i_rst_n            (core_rst_n),
+      .i_vld              (prs_vld),
+      .o_rdy              (prs_rdy),
+      .i_data             (prs_data),
+      .i_ctl              (prs_ctl),
+      .i_desc_vld         (desc_vld),
+      .i_desc             (desc),
+      .o_res_credit       (res_credit),
+      .o_enq              (enq),
+      .i_pd_free          (pd_free),
+      .i_rd_req           (rd_req),
+      .o_rd_rsp           (rd_rsp),
+      .o_rd_data          (rd_data),
+      .i_ta_req           (ta_req),
+      .o_ta_rsp           (bm_ta_rsp),
+      .o_evt_qdrop        (evt.qdrop),
+      .o_evt_drop_core    (evt.drop_core),
+      .i_evt_drop_ped     (ped_evt_drop),
+      .o_evt_drop_ped_busy(ped_evt_drop_busy),
+      .o_irq_exhausted    (irq_bm_exhausted),
+      .o_irq_no_pd        (irq_bm_no_pd),
+      .o_init_done        (bm_init_done)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // QM: queue manager
+  // -----------------------------------------------------------------------------------------
+  ita_qm #(
+      .CFG(CFG)
+  ) u_qm (
+      .i_clk      (i_core_clk),
+      .i_rst_n    (core_rst_n),
+      .i_ts       (ts),
+      .i_enq      (enq),
+      .o_pd_free  (pd_free),
+      .i_deq      (deq_req),
+      .o_deq_rsp  (deq_rsp),
+      .o_q_pkts   (q_pkts),
+      .o_evt_enq  (evt.enq),
+      .o_evt_deq  (evt.deq),
+      .i_ta_req   (ta_req),
+      .o_ta_rsp   (qm_ta_rsp),
+      .o_init_done(qm_init_done)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // SCH: egress scheduler
+  // -----------------------------------------------------------------------------------------
+  ita_sch #(
+      .CFG(CFG)
+  ) u_sch (
+      .i_clk       (i_core_clk),
+      .i_rst_n     (core_rst_n),
+      .i_q_pkts    (q_pkts),
+      .i_credit_ret(credit_ret),
+      .i_pause     (pause),
+      .o_deq_req   (deq_req),
+      .i_ta_req    (ta_req),
+      .o_ta_rsp    (sch_ta_rsp)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // PED: dispatcher, egress FIFOs, crossings into the MAC and control clocks
+  // -----------------------------------------------------------------------------------------
+  ita_ped #(
+      .CFG      (CFG),
+      .BM_RD_LAT(BM_RD_LAT)
+  ) u_ped (
+      .i_clk          (i_core_clk),
+      .i_rst_n        (core_rst_n),
+      .i_deq_rsp      (deq_rsp),
+      .o_credit_ret   (credit_ret),
+      .o_pause        (pause),
+      .o_rd_req       (rd_req),
+      .i_rd_rsp       (rd_rsp),
+      .i_rd_data      (rd_data),
+      .i_tx_enable    (tx_enable),
+      .i_ta_req       (ta_req),
+      .o_ta_rsp       (ped_ta_rsp),
+      .o_evt_tx       (evt.tx),
+      .o_evt_drop     (ped_evt_drop),
+      .i_evt_drop_busy(ped_evt_drop_busy),
+      .o_irq_underrun (irq_ped_underrun),
+      .i_tx_clk       (i_tx_clk),
+      .i_tx_rst_n     (tx_rst_n),
+      .o_tx_tvalid    (o_tx_tvalid),
+      .i_tx_tready    (i_tx_tready),
+      .o_tx_tdata     (o_tx_tdata),
+      .o_tx_tkeep     (o_tx_tkeep),
+      .o_tx_tlast     (o_tx_tlast),
+      .o_tx_tuser     (o_tx_tuser),
+      .i_tx_pause     (i_tx_pause),
+      .i_ctrl_clk     (i_ctrl_clk),
+      .i_ctrl_rst_n   (ctrl_rst_n),
+      .o_trap_tvalid  (o_trap_tvalid),
+      .i_trap_tready  (i_trap_tready),
+      .o_trap_tdata   (o_trap_tdata),
+      .o_trap_tkeep   (o_trap_tkeep),
+      .o_trap_tlast   (o_trap_tlast),
+      .o_trap_tuser   (o_trap_tuser)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // OBS: counter engine
+  // -----------------------------------------------------------------------------------------
+  ita_obs #(
+      .CFG(CFG)
+  ) u_obs (
+      .i_clk      (i_core_clk),
+      .i_rst_n    (core_rst_n),
+      .i_evt      (evt),
+      .i_ta_req   (ta_req),
+      .o_ta_rsp   (obs_ta_rsp),
+      .o_init_done(obs_init_done)
+  );
 
 endmodule : ita_esw
