@@ -530,9 +530,6 @@ Known limitations
   store-and-forward transmit FIFO and stall its port. BM never issues one (it counts the
   length from the words, and the aggregator truncates at the port maximum); the read context
   asserts it (``a_len_max``).
-* The common cell ``ita_async_fifo``, as used by the transmit FIFOs, has three findings
-  reported to its owner: its assertion ``a_level_in_range`` does not allow a full FIFO whose
-  output register also holds an entry (it fires under egress back-pressure; the data path is
-  right), ``a_cross_steps_one`` compares across a write-side reset, and a write-side reset
-  shorter than the read side's reset synchronizer (a core reset of a few cycles with the slow
-  ctrl_clk read side of the trap stream) can leave the two pointers out of step.
+* The transmit and trap crossings rely on the minimum reset length of the integration
+  chapter (two cycles of the slowest clock): a shorter core reset with the slow ``ctrl_clk``
+  read side of the trap stream could leave the crossing FIFO's pointers out of step.
