@@ -56,6 +56,23 @@ reset_random  core resets of 24 to 80 core cycles at random times under random t
               full register dump after every reset
 ta_b2b        as ta, the extra answers in the cycle right before the real one
 reset_ctrl_ta control reset while a TA_CTRL write waits: the next write is served
+ta_hold       control resets of two control cycles (the minimum of the chapter "Integration")
+              to six while a table access A is open (A's request on the bus); A's outcome
+              (OKAY, unit error, timeout) always differs in BRESP from the one planned for the
+              next TA_CTRL write. hold: a TA_CTRL write in the first control cycles after the
+              reset: its request leaves after A's end and at most 4 core cycles later, with
+              the next tag and the window; its B, TA_STATUS and TA_RDATA are its own access's
+              outcome; IRQ_STATUS bit 4 set when A timed out. window: as hold, TA_INDEX and
+              TA_WDATA written first (served while A is open), TA_CTRL with random strobes.
+              timeout: A never answered, the write starts after A's timeout. observe: while A
+              is open TA_STATUS reads A's tag with DONE, ERR and TIMEOUT clear, SCRATCH is
+              written and read before A's end; after it TA_STATUS, TA_RDATA and IRQ_STATUS
+              show A's outcome. edge: A answered 0 to 60 core cycles after its request (during
+              the reset, before or while the write waits): the write's request only after A's
+              end, its own outcome. twice: a second control reset while the write waits: that
+              write never makes a request, the next TA_CTRL write does (next tag), after A's
+              end. 30 iterations, five of each
+ta_hold2      the same, another seed
 ============= ===============================================================================
 
 Counter engine (``make test TB=obs``, Edge-switch and Lab-min)
@@ -70,21 +87,70 @@ one cycle), packets and bytes from the same moment; a read and clear takes out e
 it returns; at the end every entry is read, then read and cleared, and the totals must
 equal the model exactly.
 
-============ ================================================================================
-Run          Checks
-============ ================================================================================
-random       random reads, reads with clear, errors (index out of range, writes), unowned
-             table ids (no answer), a request replacing one in progress, a reset in the
-             middle (a read during the sweep answered after it), exact final check
-random2      the same, another seed
-carry        entries preloaded just below 2**32 and 2**64, back-to-back events across the
-             carries of the 32-bit halves and the 64-bit wrap
-latency      a quiet read answered in cycle 8; under an event on every source in every
-             cycle, the first access after a gap within CLAIM_WAIT + 10 cycles
-err_latency  error answers in cycle 1
-starve       three accesses to one bank under an unbroken burst longer than TA_TIMEOUT,
-             each answered before the timeout
-============ ================================================================================
+The runs deferred, deferred2 and worst_latency add a model of the banks' slot rules as the
+chapter states them (an event takes its cycle; an access reaches its banks in cycle 1, takes
+a cycle without an event, and after CLAIM_WAIT cycles claims one whose event does not find
+its entry flagged, deferring that event; a drop-reason access needs such a cycle in both
+drop banks; every operation on a flagged entry takes its deferred event along; a drain may
+clear a flag in an idle cycle, so the model treats the flags as uncertain until a run of
+V + 2 idle cycles). Their events are chosen per cycle from that model's state (never on a
+flagged entry unless the pattern wants it). Every access of these runs is checked exactly:
+the answer 7 cycles after the issue cycle the slot rules give, within 24 + V and the table's
+figure of the chapter, and a value equal to the model's total over the events before the
+issue cycle (both drop sources), less what clears took out.
+
+============== ================================================================================
+Run            Checks
+============== ================================================================================
+random         random reads, reads with clear, errors (index out of range, writes), unowned
+               table ids (no answer), a request replacing one in progress, a reset in the
+               middle (a read during the sweep answered after it), exact final check
+random2        the same, another seed
+carry          entries preloaded just below 2**32 and 2**64, back-to-back events across the
+               carries of the 32-bit halves and the 64-bit wrap
+latency        a quiet read answered in cycle 8; under an event on every source in every
+               cycle, the first access after a gap within CLAIM_WAIT + 10 cycles
+err_latency    error answers in cycle 1
+starve         three accesses to one bank under an unbroken burst longer than TA_TIMEOUT,
+               each answered before the timeout
+deferred       60 scenarios, each on a random table, bank (both drop banks) and entry E, after
+               a gap that leaves no flag, the bank busy in every cycle: an access to E or to
+               another entry claims the cycle whose event is on E (an access to E reads E
+               without that event; E flagged in one or both drop banks), optionally with an
+               event on E in the next cycle; then an access to flagged E with the bank quiet
+               (issue in cycle 1), or under the burst, or with an event on E in the cycle it
+               would claim; event on E then access to E
+               in consecutive cycles (0 and 1 quiet, 16 and 17 busy); access then event (1 and
+               2, 17 and 18); an access to another entry first; after a gap a quiet read of E
+               in cycle 8. Reads clear at random; exact final check; the slot model counts
+               the patterns: fewer than 15 claims of an event on E by an access to E, by an
+               access to another entry, or accesses that find their own entry flagged, or
+               fewer than two of each consecutive order, fail
+deferred2      the same, another seed
+worst_latency  per table (port rx or tx, queue enqueue, dequeue or drop, drop reason): under
+               a busy bank, depth - 1 reads of a reserved entry U, each claiming cycle 17 of an
+               event on a new entry, so that every entry but U is flagged; then a read whose
+               cycles 1 to 16 see events on U only and whose claim cycles see one flagged entry
+               after the other: V = depth - 1 (drop-reason table: 62, the banks blocked one
+               after the other, and both at once), answered in cycle 24 + V exactly, below the
+               chapter's figure; after a fill, a run of V + 2 idle cycles and a read whose claim
+               cycle event is on the entry flagged last: cycle 24. Measured twice per table
+               (drop-reason table three times), the idle run once per table
+============== ================================================================================
+
+Worst answers measured by worst_latency (``make test TB=obs``), against the chapter's table:
+
+================= ========================== ==========================
+Table             Edge-switch                Lab-min
+================= ========================== ==========================
+TBL_OBS_PORT_CNT  32 (V = 8), figure 33      28 (V = 4), figure 29
+TBL_OBS_Q_CNT     95 (V = 71), figure 96     43 (V = 19), figure 44
+TBL_OBS_DROP_CNT  86 (V = 62), figure 88     86 (V = 62), figure 88
+================= ========================== ==========================
+
+V cannot reach the bank depth in this construction: the flags are set only at an access's
+issue, so with every entry flagged the first event of the next access's waiting cycles
+clears one (reasoning, not a proof that no other pattern does).
 
 Dual-clock FIFO (``make test TB=common_afifo`` and ``_pkt``, ``_small``)
 ------------------------------------------------------------------------
@@ -149,3 +215,15 @@ Not covered
 * The dual-clock RAM with a read of a word being written (excluded by its header).
 * The RAM-backed FIFO at the depths of the buffer manager (tested at 16 and 32 entries).
 * No coverage measurement of these benches has been run.
+* The slot model of the counter-engine runs does not predict drains (the chapter does not
+  fix which flag a drain takes); the runs keep the banks of an access busy until it issues,
+  or quiet from the cycle of its issue, and start every pattern after a gap of more than
+  V + 2 idle cycles.
+* Deliberate test faults, planted one at a time in copies of the RTL (not part of the suite),
+  run once on Lab-min with assertions off: an access not taking its entry's deferred event,
+  CLAIM_WAIT 17, drains disabled, a claim allowed on a cycle whose event finds its entry
+  flagged: deferred and worst_latency found each (deferred all four, worst_latency the last
+  three; random only the last; latency and starve none). Likewise in the control unit: no
+  hold (a TA_CTRL write behind an interrupted access going straight to the wait for an
+  answer), no request-state reset by the control reset, a held write never started:
+  ta_hold found all three, reset_ctrl_ta only the second, reset_random none.

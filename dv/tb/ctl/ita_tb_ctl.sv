@@ -5,7 +5,8 @@
 // a table-access responder model (ita_ctl_ta_resp) and interrupt events in core_clk
 // (625 MHz), checked against a register model written from the chapter "Registers". The
 // bench also checks that o_ts advances by one every core cycle out of reset.
-//   +test=regs|ta|irq|random|reset|axi|ts|reset_random  +seed=N  +ops=N (random)
+//   +test=regs|ta|irq|random|reset|axi|ts|reset_random|ta_hold  +seed=N  +ops=N (random)
+//   +iters=N (ta_hold)
 //   +max_cycles=N (watchdog)
 module ita_tb_ctl;
   import ita_cfg_pkg::*;
@@ -191,6 +192,11 @@ module ita_tb_ctl;
       end
       "reset": begin
         ita_ctl_test_reset x;
+        x = new(axi, core, NP, core_lanes(CFG), CFG.NQUEUES, CFG.NCELLS, CFG.MAX_FRAME_B, CFG.NPDS);
+        t = x;
+      end
+      "ta_hold": begin
+        ita_ctl_test_ta_hold x;
         x = new(axi, core, NP, core_lanes(CFG), CFG.NQUEUES, CFG.NCELLS, CFG.MAX_FRAME_B, CFG.NPDS);
         t = x;
       end

@@ -15,4 +15,5 @@ package ita_tb_ctl_pkg;
   `include "ita_ctl_test_axi.svh"
   `include "ita_ctl_test_ts.svh"
   `include "ita_ctl_test_reset_random.svh"
+  `include "ita_ctl_test_ta_hold.svh"
 endpackage : ita_tb_ctl_pkg

@@ -2,10 +2,13 @@
 // sources of evt_bus_t (per-source density phases up to one event per cycle, indices over the
 // whole range or two hot entries, random byte counts up to the largest len_t), a table-access
 // master that issues one request at a time and checks each answer against the model, and the
-// final exact check of every entry. A test extends it and implements body().
+// final exact check of every entry. A test extends it and implements body(); a test may
+// choose its own events per source and cycle (pick()) and predict the slot of each access
+// with the slot model (sm, access_exact()).
 class ita_obs_test_base;
   virtual ita_tb_obs_if vif;
   ita_obs_model m;
+  ita_obs_slot_model sm;  // null unless the test predicts access slots
   int unsigned nports_all;
   int unsigned nq;
   int unsigned errors = 0;
@@ -73,6 +76,26 @@ class ita_obs_test_base;
     end
   endfunction
 
+  // Byte count of an event: the largest len_t, a frame length, or any.
+  function int unsigned rand_bytes();
+    case ($urandom % 4)
+      0: return 16383;  // largest len_t
+      1: return 60 + $urandom % 1460;
+      default: return 1 + $urandom % 16383;
+    endcase
+  endfunction
+
+  // The event of source s in this cycle (returns 1 with its index and bytes, or 0 for none):
+  // the density phases and hot entries. A test may choose its own.
+  virtual function bit pick(int s, output int unsigned idx, output int unsigned nb);
+    if (evt_on && vif.rst_n && (($urandom % 100) < dens[s])) begin
+      idx = hot[s] ? hot_idx[s][$urandom%2] : $urandom % m.depth[s];
+      nb  = rand_bytes();
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic events();
     int last_idx[7];
     foreach (last_idx[s]) last_idx[s] = -1;
@@ -80,16 +103,10 @@ class ita_obs_test_base;
       cnt_evt_t e[7];
       nedge();
       for (int s = 0; s < 7; s++) begin
+        int unsigned idx;
+        int unsigned nb;
         e[s] = '0;
-        if (evt_on && vif.rst_n && (($urandom % 100) < dens[s])) begin
-          int unsigned idx;
-          int unsigned nb;
-          idx = hot[s] ? hot_idx[s][$urandom%2] : $urandom % m.depth[s];
-          case ($urandom % 4)
-            0: nb = 16383;  // largest len_t
-            1: nb = 60 + $urandom % 1460;
-            default: nb = 1 + $urandom % 16383;
-          endcase
+        if (pick(s, idx, nb)) begin
           e[s].vld   = 1'b1;
           e[s].idx   = 8'(idx);
           e[s].bytes = len_t'(nb);
@@ -104,6 +121,7 @@ class ita_obs_test_base;
         end
       end
       if (e[5].vld && e[6].vld) n_both_drop++;
+      if (sm != null) sm.step(vif.cyc, e);
       vif.evt.rx        = e[0];
       vif.evt.tx        = e[1];
       vif.evt.enq       = e[2];
@@ -194,6 +212,138 @@ class ita_obs_test_base;
         nedge();
         check(!(vif.ta_rsp.vld && vif.ta_rsp.tag == tag), "a second answer with the same tag");
       end
+    end
+  endtask
+
+  // Access latency figures of the chapter "Observability unit: counter engine" (Pipeline
+  // and latency): the answer comes 7 cycles after the issue, by cycle 24 + V at the latest,
+  // and V is at most the depth of the access's banks (the chapter's table: 24 + 9, 72, 64 on
+  // Edge-switch, 24 + 5, 20, 64 on Lab-min).
+  localparam int ISSUE_TO_ANSWER = 7;
+  localparam int CLAIM_ANSWER = 24;
+
+  function int unsigned table_bound(int t);
+    return CLAIM_ANSWER + ((t == 0) ? nports_all : (t == 1) ? nq : 64);
+  endfunction
+
+  // Worst latency and its V per table, over the exact accesses
+  int unsigned worst_lat[3] = '{0, 0, 0};
+  int unsigned worst_v[3] = '{0, 0, 0};
+  int unsigned n_exact = 0;
+
+  // A read (clear at will) of a valid entry whose slot the slot model predicts. The request
+  // pulse is in cycle at (at < 0: the next cycle). Checks: the answer comes ISSUE_TO_ANSWER
+  // cycles after the issue cycle of the slot rules (while they are certain), within the
+  // chapter's bound 24 + V and the table's figure; the value is exactly the entry's total
+  // (both drop sources for the drop-reason table) over the events of the cycles before the
+  // issue cycle (issue = answer - 7), less what earlier clears took out.
+  task automatic access_exact(int t, int unsigned index, bit clr, longint at, output int lat,
+                              output int unsigned v);
+    ta_req_t r;
+    longint c0;
+    longint c1;
+    longint iss;
+    bit got;
+    longint unsigned p;
+    longint unsigned b;
+    longint unsigned vp;
+    longint unsigned vb;
+    int unsigned bound;
+    bound      = table_bound(t);
+    tag        = tag + 4'd1;
+    r          = '0;
+    r.vld      = 1'b1;
+    r.tag      = tag;
+    r.clr      = clr;
+    r.table_id = table_id_e'(TBL_ID[t]);
+    r.index    = 20'(index);
+    r.wdata    = {$urandom, $urandom, $urandom, $urandom};
+    nedge();
+    while (vif.cyc < at) nedge();
+    if (at >= 0)
+      check(vif.cyc == at, $sformatf("request planned for cycle %0d sent in %0d", at, vif.cyc));
+    vif.ta_req = r;
+    c0 = vif.cyc;
+    sm.start(c0, t, index);
+    nedge();
+    vif.ta_req = '0;
+    n_acc++;
+    n_exact++;
+    got = 1'b0;
+    lat = -1;
+    v   = 0;
+    while (!got) begin
+      if (vif.ta_rsp.vld && vif.ta_rsp.tag == tag) begin
+        got = 1'b1;
+      end else begin
+        if (vif.ta_rsp.vld) n_old_tag++;
+        if (vif.cyc - c0 > lat_limit) break;
+        nedge();
+      end
+    end
+    if (!got) begin
+      error($sformatf("no answer to table %0d index %h in %0d cycles", t, index, lat_limit));
+      sm.finish();
+      return;
+    end
+    c1  = vif.cyc;
+    lat = int'(c1 - c0);
+    iss = c1 - ISSUE_TO_ANSWER;
+    if (lat > int'(max_lat)) max_lat = lat;
+    check(!vif.ta_rsp.err, $sformatf("table %0d index %h: err on a valid read", t, index));
+    if (sm.acc_sure) begin
+      check(sm.acc_issued && iss == sm.acc_issue, $sformatf(
+            "table %0d index %h: answer in cycle %0d, so issued in %0d; the slot rules give %0d",
+            t,
+            index,
+            lat,
+            iss - c0,
+            sm.acc_issued ? sm.acc_issue - c0 : -1
+            ));
+      v = sm.acc_v;
+      check(lat <= CLAIM_ANSWER + int'(v), $sformatf(
+            "table %0d index %h: answer in cycle %0d, above 24 + V = %0d",
+            t,
+            index,
+            lat,
+            CLAIM_ANSWER + v
+            ));
+    end
+    check(
+        lat <= int'(bound), $sformatf(
+        "table %0d index %h: answer in cycle %0d, above the table's bound %0d", t, index, lat, bound
+        ));
+    if (lat > int'(worst_lat[t])) begin
+      worst_lat[t] = lat;
+      worst_v[t]   = v;
+    end
+    vp = vif.ta_rsp.rdata[63:0] + m.clr_pkts[t][index];
+    vb = vif.ta_rsp.rdata[127:64] + m.clr_bytes[t][index];
+    m.table_at(t, index, iss - 1, p, b);
+    check(vp == p && vb == b, $sformatf(
+          {
+            "table %0d index %h (issue cycle %0d): %0d packets %0d bytes (plus %0d/%0d ",
+            "cleared), model %0d / %0d"
+          },
+          t,
+          index,
+          iss - c0,
+          vif.ta_rsp.rdata[63:0],
+          vif.ta_rsp.rdata[127:64],
+          m.clr_pkts[t][index],
+          m.clr_bytes[t][index],
+          p,
+          b
+          ));
+    if (clr) begin
+      n_clr++;
+      m.clr_pkts[t][index] += vif.ta_rsp.rdata[63:0];
+      m.clr_bytes[t][index] += vif.ta_rsp.rdata[127:64];
+    end
+    sm.finish();
+    for (int i = 0; i < 3; i++) begin
+      nedge();
+      check(!(vif.ta_rsp.vld && vif.ta_rsp.tag == tag), "a second answer with the same tag");
     end
   endtask
 

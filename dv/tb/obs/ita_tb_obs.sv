@@ -3,7 +3,8 @@
 //
 // Function: ita_obs alone in core_clk (625 MHz): events on every source of evt_bus_t and
 // table accesses from the test classes, checked against the counter model (ita_obs_model).
-//   +test=random|latency|err_latency|carry|starve  +seed=N  +accesses=N  +max_cycles=N (watchdog)
+//   +test=random|latency|err_latency|carry|starve|deferred|worst  +seed=N  +accesses=N
+//   +scenarios=N (deferred)  +max_cycles=N (watchdog)
 module ita_tb_obs;
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -83,6 +84,16 @@ module ita_tb_obs;
       end
       "starve": begin
         ita_obs_test_starve x;
+        x = new(vif, all_ports(CFG), total_queues(CFG));
+        t = x;
+      end
+      "deferred": begin
+        ita_obs_test_deferred x;
+        x = new(vif, all_ports(CFG), total_queues(CFG));
+        t = x;
+      end
+      "worst": begin
+        ita_obs_test_worst x;
         x = new(vif, all_ports(CFG), total_queues(CFG));
         t = x;
       end

@@ -4,10 +4,13 @@ package ita_tb_obs_pkg;
   import ita_pkg::*;
 
   `include "ita_obs_model.svh"
+  `include "ita_obs_slot_model.svh"
   `include "ita_obs_test_base.svh"
   `include "ita_obs_test_random.svh"
   `include "ita_obs_test_latency.svh"
   `include "ita_obs_test_err_latency.svh"
   `include "ita_obs_test_carry.svh"
   `include "ita_obs_test_starve.svh"
+  `include "ita_obs_test_deferred.svh"
+  `include "ita_obs_test_worst.svh"
 endpackage : ita_tb_obs_pkg
