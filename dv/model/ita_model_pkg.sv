@@ -1,0 +1,17 @@
+// ita_model_pkg: the transaction-level reference model of the Itasca-ESW pipeline, written
+// from the specification (requirements and architecture), one model for every test.
+//
+// Classes: ita_mdl_cfg (configuration values), ita_frame (a frame offered or received),
+// ita_mdl_parser (reference parse), ita_mdl_tables (programmed tables), ita_mdl_resolver
+// (action resolution and reason codes), ita_mdl_expect (one prediction), ita_mdl_counters
+// (expected counters) and ita_mdl_switch (the whole pipeline).
+package ita_model_pkg;
+  `include "ita_mdl_cfg.svh"
+  `include "ita_frame.svh"
+  `include "ita_mdl_parser.svh"
+  `include "ita_mdl_tables.svh"
+  `include "ita_mdl_resolver.svh"
+  `include "ita_mdl_expect.svh"
+  `include "ita_mdl_counters.svh"
+  `include "ita_mdl_switch.svh"
+endpackage : ita_model_pkg

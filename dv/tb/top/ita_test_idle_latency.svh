@@ -1,0 +1,92 @@
+// ita_test_idle_latency: idle-switch latency (the specification, "Measurement points"): from
+// the last word of a frame at the parser input to the first word of it written into the
+// egress FIFO, measured with the probes of ita_tb_probe, one frame in the switch at a time,
+// for 64-byte and 1500-byte frames, over every ingress port and several start lanes.
+// Prints "MEASURE idle_latency_64B = N cycles" and "MEASURE idle_latency_1500B = N cycles"
+// (the largest of the samples) and asserts at most 40 cycles, the budget of the specification
+// ("Latency budget at 625 MHz"), in both configurations (the requirements state the target
+// for the Edge-switch; the budget is the architecture's for every configuration).
+// Plusargs: +samples=N frames per size (default 16).
+class ita_test_idle_latency extends ita_test_base;
+  localparam int unsigned TARGET = 40;
+  int unsigned samples;
+  ita_bridge_setup bs;
+
+  function new(ita_cfg_pkg::cfg_t cfg);
+    super.new("idle_latency", cfg);
+    if (!$value$plusargs("samples=%d", samples)) samples = 16;
+  endfunction
+
+  local task sample_size(int unsigned len);
+    longint unsigned worst;
+    longint unsigned best;
+    worst = 0;
+    best  = '1;
+    for (int unsigned i = 0; i < samples; i++) begin
+      ita_frame f;
+      int unsigned src;
+      int unsigned dst;
+      longint unsigned t0;
+      longint unsigned rx0;
+      longint unsigned lat;
+      src = i % env.cfg.nports;
+      dst = (src + 1 + (i / env.cfg.nports) % (env.cfg.nports - 1)) % env.cfg.nports;
+      f   = ita_seq_fixed::udp_frame(env.new_id(), src, dst, len);
+      env.core_mon.arm_ef();
+      rx0 = env.sb.received;
+      void'(env.send(f));
+      t0 = env.crif.core_cycle;
+      while (env.sb.received == rx0 && env.crif.core_cycle - t0 < 100000)
+      @(posedge env.crif.core_clk);
+      repeat (50) @(posedge env.crif.core_clk);
+      if (env.sb.received == rx0) begin
+        fail($sformatf("%0d-byte frame %0d to port %0d not delivered", len, i, dst));
+        continue;
+      end
+      if (!env.core_mon.last_of.exists(f.tag()) || !env.core_mon.ef_first.exists(dst)) begin
+        fail($sformatf("%0d-byte frame %0d: not seen at the parser input or the egress FIFO", len, i
+             ));
+        continue;
+      end
+      if (env.core_mon.ef_first[dst] < env.core_mon.last_of[f.tag()]) begin
+        fail($sformatf(
+             "%0d-byte frame %0d: egress FIFO written before its last word entered the parser",
+             len,
+             i
+             ));
+        continue;
+      end
+      lat = env.core_mon.ef_first[dst] - env.core_mon.last_of[f.tag()];
+      if (lat > worst) worst = lat;
+      if (lat < best) best = lat;
+    end
+    if (best > worst) begin
+      fail($sformatf("idle latency %0dB: no frame measured", len));
+      return;
+    end
+    $display("idle latency %0dB: largest of %0d frames %0d cycles, smallest %0d", len, samples,
+             worst, best);
+    measure($sformatf("idle_latency_%0dB", len), worst, "cycles");
+    if (worst > TARGET)
+      fail($sformatf("idle latency %0dB: %0d cycles, target %0d", len, worst, TARGET));
+  endtask
+
+  virtual task body();
+    reset_all(40, 20);
+    init();
+    bs = new();
+    bs.hosts_per_port = 1;
+    bs.randomize_tc = 1'b0;
+    bs.apply(env);
+    for (int unsigned p = 0; p < env.cfg.nports; p++) begin
+      env.mon[p].ready_pct = 100;
+      env.mon[p].pause_en  = 1'b0;
+      env.drv[p].gap_mode  = ita_mac_driver::GAP_ZERO;
+    end
+    env.mdl.lossy = 1'b0;
+    sample_size(64);
+    sample_size(1500);
+    env.sb.finish();
+    check_counters(1'b1);
+  endtask
+endclass : ita_test_idle_latency

@@ -1,0 +1,13 @@
+// ita_top_tests_pkg: the top-level tests of Itasca-ESW, one class per test, selected by the
+// plusarg +test=NAME in ita_tb_top.
+package ita_top_tests_pkg;
+  import ita_model_pkg::*;
+  import ita_env_pkg::*;
+  `include "ita_test_random_unicast.svh"
+  `include "ita_test_reset_traffic.svh"
+  `include "ita_test_buffer_exhaust.svh"
+  `include "ita_test_line_rate.svh"
+  `include "ita_test_parser_burst.svh"
+  `include "ita_test_idle_latency.svh"
+  `include "ita_test_model_parse.svh"
+endpackage : ita_top_tests_pkg
