@@ -107,9 +107,10 @@ TEST_RESULTS += $(BUILD)/test/$(1)_$(2)/$(3).result
 endef
 
 TEST_RESULTS :=
+# A testbench's runs are <tb>_RUNS in every configuration plus <tb>_RUNS_<cfg> in that one.
 $(foreach t,$(SEL_TBS),$(foreach c,$(filter $(CFG),$($(t)_CFGS)), \
   $(eval $(call tb_build_rule,$(t),$(c))) \
-  $(foreach r,$($(t)_RUNS),$(eval $(call tb_run_rule,$(t),$(c),$(r))))))
+  $(foreach r,$($(t)_RUNS) $($(t)_RUNS_$(c)),$(eval $(call tb_run_rule,$(t),$(c),$(r))))))
 
 test:
 	@rm -f $(TEST_RESULTS)

@@ -28,3 +28,4 @@ it says so.
    testplan_top
    testplan_em
    testplan_ctl
+   testplan_bmqm

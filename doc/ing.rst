@@ -559,7 +559,7 @@ Run on this RTL:
   with two sources waiting or a frame open and none without a word, 224 of 225 starts on the
   lane after the previous end (the first start after the release excluded); on Lab-min 153
   words, 152 such cycles, none without a word, 14 of 15 starts packed.
-* ``make test TB=top_perf CFG=edge`` (top level): ``line_rate`` (20,000 64-byte frames on
+* ``make test TB=top CFG=edge`` (top level): ``line_rate`` (20,000 64-byte frames on
   eight ports, tvalid held high) and ``line_rate_25g`` deliver every frame, zero drops;
   ``parser_burst`` (FIFOs filled, then released) offers a new packet to the parser in every
   one of 3,200 consecutive cycles. ``make test TB=top CFG="lab edge"``: all 8 runs pass.

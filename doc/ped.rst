@@ -494,7 +494,7 @@ What was run
   input to the first egress FIFO write.
 * ``make test TB=ped`` (the dispatcher testbench, written from this chapter by another
   engineer), both configurations: the 16 runs pass.
-* ``make test TB=top_perf CFG=edge``: in ``line_rate`` (zero gap) and ``line_rate_25g`` the
+* ``make test TB=top CFG=edge``: in ``line_rate`` (zero gap) and ``line_rate_25g`` the
   20,000 64-byte frames of each were all delivered with zero drops and a clean scoreboard, but
   every run of that target fails on a parser assertion that fires at the first clock edge,
   before reset (reported to the parser's owner); the line-rate figure is therefore not a

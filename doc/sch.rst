@@ -293,7 +293,7 @@ What was run
 * Lint of the whole design, both tops: ``verilator --lint-only -Wall`` and ``slang``: no
   finding in this unit's files; ``verible-verilog-format --verify``: clean.
 * ``make test TB=top`` (both configurations), which runs this unit inside the switch: the
-  four runs pass on each. ``make test TB=top_perf CFG=edge``: all 20,000 64-byte frames of
+  four runs pass on each. ``make test TB=top CFG=edge``: all 20,000 64-byte frames of
   ``line_rate`` and of ``line_rate_25g`` delivered with zero drops, but the target fails on a
   parser assertion at the first clock edge (reported to the parser's owner). ``make test
   TB=ped`` does not include this unit (its bench plays the scheduler).

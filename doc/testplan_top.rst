@@ -8,11 +8,10 @@ is registered in ``dv/tb/top/tb.mk``:
 
 * testbench ``top`` (Edge-switch and Lab-min): ``model_parse``, ``random_unicast``,
   ``reset_traffic``, ``buffer_exhaust``, ``idle_latency``;
-* testbench ``top_perf`` (Edge-switch only): ``line_rate``, ``line_rate_25g``,
-  ``parser_burst``.
+* the same testbench, Edge-switch only (the performance targets): ``line_rate``,
+  ``line_rate_25g``, ``parser_burst``.
 
-Run them with ``make test TB=top CFG=lab``, ``make test TB=top CFG=edge`` and
-``make test TB=top_perf CFG=edge``. Every run starts from random initial state (built with
+Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run starts from random initial state (built with
 ``--x-assign unique --x-initial unique``, run with ``+verilator+rand+reset+2``) with the
 design's and the environment's concurrent assertions on, ends by itself (cycle watchdog
 ``+max_cycles``, default 3,000,000 core cycles) and passes only when it prints
@@ -81,16 +80,16 @@ Tests
        (probes of ``ita_tb_probe``): prints ``MEASURE idle_latency_64B`` and
        ``MEASURE idle_latency_1500B`` (largest sample, cycles) and asserts at most 40 cycles
        in both configurations; every frame delivered, counters exact
-   * - ``line_rate`` (``top_perf``)
+   * - ``line_rate`` (``top``, Edge-switch)
      - Edge-switch: 20,000 64-byte frames, all eight ports, tvalid held high from frame to
        frame, egress always ready, no pause, destinations uniform over the other seven ports
      - prints ``MEASURE line_rate_zero_drops`` and asserts 0; every frame delivered in order
        with its bytes, every frame got a parse result and a descriptor, every counter equal
        to the model's (no untimed drop allowed)
-   * - ``line_rate_25g`` (``top_perf``)
+   * - ``line_rate_25g`` (``top``, Edge-switch)
      - the same with the 25GbE inter-frame spacing (20 byte times per frame)
      - as ``line_rate``: ``MEASURE line_rate_25g_drops`` asserted 0
-   * - ``parser_burst`` (``top_perf``)
+   * - ``parser_burst`` (``top``, Edge-switch)
      - Edge-switch: the testbench stops the core clock, the eight MAC ports write 400
        64-byte frames each (tvalid held high) into their ingress FIFOs, then the core clock
        restarts and the FIFOs drain at once; destinations uniform, egress always ready
@@ -138,12 +137,12 @@ Targets and where they are measured
      - run
      - status
    * - zero drops over 20,000 back-to-back 64-byte frames, all ports, uniform unicast
-     - ``make test TB=top_perf CFG=edge`` (``line_rate``, and ``line_rate_25g`` with the
+     - ``make test TB=top CFG=edge`` (``line_rate``, and ``line_rate_25g`` with the
        25GbE spacing)
      - asserted
    * - parser and lookups accept one packet per core cycle (ingress FIFOs filled, then
        released; at least 1,000 consecutive cycles)
-     - ``make test TB=top_perf CFG=edge`` (``parser_burst``)
+     - ``make test TB=top CFG=edge`` (``parser_burst``)
      - asserted. The register map has no control that holds the ingress FIFOs; the
        testbench fills them by stopping the core clock while the MAC clocks run, which the
        switch sees as a core clock that pauses (no reset, no register change). The run's
@@ -207,7 +206,7 @@ Results of the last run
 -----------------------
 
 Run on this RTL with ``make test TB=top CFG=lab``, ``make test TB=top CFG=edge`` and
-``make test TB=top_perf CFG=edge`` (Verilator 5.052, the seeds of ``dv/tb/top/tb.mk``):
+``make test TB=top CFG=edge`` (Verilator 5.052, the seeds of ``dv/tb/top/tb.mk``):
 
 .. list-table::
    :header-rows: 1
@@ -225,16 +224,16 @@ Run on this RTL with ``make test TB=top CFG=lab``, ``make test TB=top CFG=edge``
      - 15 cycles
      - 15 cycles
    * - ``MEASURE line_rate_zero_drops`` (20,000 frames; target 0)
-     - ``make test TB=top_perf CFG=edge``
+     - ``make test TB=top CFG=edge``
      - 0 frames
      - not run (Edge-switch target)
    * - ``MEASURE line_rate_25g_drops`` (20,000 frames; target 0)
-     - ``make test TB=top_perf CFG=edge``
+     - ``make test TB=top CFG=edge``
      - 0 frames
      - not run
    * - ``MEASURE parser_burst_packets_in``, ``_results``, ``_lookups``, ``_descriptors``
        (target at least 1,000 cycles)
-     - ``make test TB=top_perf CFG=edge``
+     - ``make test TB=top CFG=edge``
      - 3,200 cycles each (every frame of the burst)
      - not run
    * - ``MEASURE buffer_exhaust_drops`` (information; asserted at least 1)

@@ -1,9 +1,11 @@
 // ita_bmqm_disp: the dispatcher's side of BM: one read context per egress port walks each
 // dequeued frame's cells with cell_rd_req_t, at most one read per cycle over all ports (round
-// robin over the contexts that have a read ready), and sets free on the last word it reads of
-// each cell. The next cell of a frame comes from the response of a read of the previous one
-// (o_rd_rsp.next). Every response must come BM_RD_LAT cycles after its request; the words
-// are put back together and each frame is compared byte for byte with what was sent.
+// robin over the contexts that have a read ready), sets free on the last word it reads of
+// each cell and last on the frame's final read (shared package, cell_rd_req_t). The next cell
+// of a frame comes from the response of a read of the previous one (o_rd_rsp.next, not
+// meaningful for a read of the frame's last cell). Every response must come the chapter's
+// cell read latency (3) cycles after its request; the words are put back together and each
+// frame is compared byte for byte with what was sent.
 class ita_bmqm_disp;
   // One read in flight.
   typedef struct {
@@ -142,7 +144,7 @@ class ita_bmqm_disp;
     for (int unsigned i = 0; i < nbytes; i++) begin
       if (off + i < r.f.len) r.f.got[off+i] = vif.rd_data[8*i+:8];
     end
-    if (!r.last) begin
+    if (r.k + 1 < r.f.ncells()) begin
       nxt = vif.rd_rsp.next;
       if (32'(nxt) >= sb.ncells_cfg) begin
         error($sformatf("%s: next cell %0d out of range", r.f.str(), nxt));
@@ -191,7 +193,7 @@ class ita_bmqm_disp;
         break;
       end
     end
-    if (!r.last) begin
+    if (r.f.ncells() > 1) begin
       if (hammer_next_known && (vif.rd_rsp.next != hammer_next)) begin
         error($sformatf(
               "%s: repeated read gives next cell %0d, earlier %0d",
@@ -247,7 +249,7 @@ class ita_bmqm_disp;
       r.f          = hammer_f;
       r.k          = 0;
       r.w          = $urandom_range(0, words_of(hammer_f, 0) - 1);
-      r.last       = (hammer_f.ncells() == 1);
+      r.last       = (hammer_f.ncells() == 1) && (r.w + 1 == words_of(hammer_f, 0));
       r.free       = 0;
       r.port       = $urandom_range(0, nports - 1);
       r.t          = vif.cyc;
@@ -281,7 +283,7 @@ class ita_bmqm_disp;
       r.f          = f;
       r.k          = pos_k[p];
       r.w          = pos_w[p];
-      r.last       = (r.k + 1 == f.ncells());
+      r.last       = (r.k + 1 == f.ncells()) && (r.w + 1 == words_of(f, r.k));
       r.port       = p;
       r.t          = vif.cyc;
       r.hammer     = 0;

@@ -47,10 +47,10 @@ class ita_bmqm_env;
     drv      = new(vif, nbytes);
     res      = new(vif);
     sched    = new(vif, nports, nq);
-    disp     = new(vif, nbytes, nports + 1, ita_bm_pkg::BM_RD_LAT);
+    disp     = new(vif, nbytes, nports + 1, SPEC_RD_LAT);
     ta       = new(vif);
     ped      = new(vif);
-    sb       = new(vif, ncells, npds, nports, nq, ita_qm_pkg::QM_DEQ_LAT);
+    sb       = new(vif, ncells, npds, nports, nq, SPEC_DEQ_LAT);
     drv.sb   = sb;
     drv.res  = res;
     sched.sb = sb;
@@ -299,11 +299,19 @@ class ita_bmqm_env;
     if (sb.live.size() != 0) error($sformatf("%s: %0d cells never freed", where, sb.live.size()));
   endtask
 
-  // One measured fixed latency against the specification; a mismatch is an error.
+  // One measured fixed latency against the specification: the measured minimum and maximum
+  // must both be the specification's figure. A latency the run must measure (req) and has
+  // no sample of is an error; one it need not measure and did not is reported as such.
   function void lat_line(string what, int unsigned n, int unsigned lo, int unsigned hi,
-                         int unsigned spec);
+                         int unsigned spec, bit req);
     if (n == 0) begin
-      $display("LATENCY %s: not measured in this run", what);
+      if (req) begin
+        $display("LATENCY %s: no sample, this run must measure it, specification %0d: MISMATCH",
+                 what, spec);
+        error($sformatf("latency %s not measured", what));
+      end else begin
+        $display("LATENCY %s: not measured in this run (not one of its measurements)", what);
+      end
       return;
     end
     $display("LATENCY %s: min %0d max %0d over %0d, specification %0d: %s", what, lo, hi, n, spec,
@@ -312,7 +320,9 @@ class ita_bmqm_env;
       error($sformatf("latency %s differs from the specification", what));
   endfunction
 
-  function void report();
+  // Summary; req_byp and req_d2e: the run must measure the bypass and the descriptor-to-
+  // enqueue latency (the cell read and the dequeue latency: every run).
+  function void report(bit req_byp, bit req_d2e);
     $display("SUMMARY frames placed %0d, enqueued %0d, dequeued %0d, read back %0d", sb.n_placed,
              sb.n_enq, sb.n_deq, sb.n_read);
     for (int r = 0; r < 64; r++) begin
@@ -341,13 +351,12 @@ class ita_bmqm_env;
              vif.pr_pref, vif.pr_words, vif.pr_ta_claims);
     $display("SUMMARY repeated reads of one cell (bank hammer): %0d", disp.n_hammer);
     $display("SUMMARY bank probe violations: %0d", vif.pr_err);
-    lat_line("cell read request to response", disp.n_reads, disp.lat_min, disp.lat_max,
-             ita_bm_pkg::BM_RD_LAT);
-    lat_line("dequeue request to response", sb.n_deq, sb.deq_min, sb.deq_max,
-             ita_qm_pkg::QM_DEQ_LAT);
-    lat_line("enqueue to dequeue response through the bypass (0 + QM_DEQ_LAT)", sb.byp_n,
-             sb.byp_min, sb.byp_max, ita_qm_pkg::QM_DEQ_LAT);
+    lat_line("cell read request to response", disp.n_reads, disp.lat_min, disp.lat_max, SPEC_RD_LAT,
+             1);
+    lat_line("dequeue request to response", sb.n_deq, sb.deq_min, sb.deq_max, SPEC_DEQ_LAT, 1);
+    lat_line("enqueue to dequeue response through the bypass (0 + dequeue latency)", sb.byp_n,
+             sb.byp_min, sb.byp_max, SPEC_DEQ_LAT, req_byp);
     lat_line("descriptor to enqueue, frame written 64 or more cycles before", sb.d2e_n, sb.d2e_min,
-             sb.d2e_max, 2);
+             sb.d2e_max, SPEC_D2E_LAT, req_d2e);
   endfunction
 endclass : ita_bmqm_env

@@ -20,6 +20,11 @@ class ita_bmqm_frame;
   bit desc_hold = 0;  // the descriptor waits until the test clears this
   bit close_after = 0;  // the next frame starts in a new word
   int force_lane = -1;  // start lane, or -1 for the driver's choice
+  // Buffer exhaustion seen through table access (exhaust test): the free cells that
+  // TBL_BM_STATUS showed just before the frame, and that it showed no free cell left while
+  // the frame's record waited for its descriptor.
+  int free_before = -1;
+  bit free0_seen = 0;
   // Placement on the core bus
   int unsigned start_lane;
   bit shared_start;  // starts in the word that ends the previous frame

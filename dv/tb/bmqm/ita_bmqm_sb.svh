@@ -13,7 +13,9 @@
 // bypass), its enqueue timestamp and the events. Every cycle: o_q_pkts against the
 // scheduler's count, o_pd_free against the descriptor model, the editor's events through the
 // merge. Flow control: an upper bound of the cells in use, so runs that must not exhaust the
-// buffer never place a frame that could.
+// buffer never place a frame that could. Exhaustion in the middle of a frame is counted from
+// what table access showed (free cells before the frame, fewer than it needs; none while its
+// record waited), not from the test's prediction.
 class ita_bmqm_sb;
   typedef struct {
     longint        t;
@@ -58,7 +60,11 @@ class ita_bmqm_sb;
   int unsigned n_read = 0;
   int unsigned n_ped_pass = 0;
   int unsigned n_bypass = 0;
-  int unsigned n_exh_mid = 0;  // exhausted after cells were allocated
+  // Frames that ran out of cells after some were allocated, seen through table access (free
+  // cells before the frame, fewer than it needs; no free cell while its record waited), and
+  // not enqueued; by the reason of their drop.
+  int unsigned n_exh_mid = 0;
+  int unsigned n_exh_mid_by[64];
   int unsigned n_err_multi = 0;  // error mark on a frame of two or more cells
   // Latencies
   int unsigned d2e_n = 0;
@@ -81,6 +87,7 @@ class ita_bmqm_sb;
     this.deq_lat    = deq_lat;
     mq              = new[tq];
     foreach (n_drop[i]) n_drop[i] = 0;
+    foreach (n_exh_mid_by[i]) n_exh_mid_by[i] = 0;
     flush();
   endfunction
 
@@ -115,6 +122,11 @@ class ita_bmqm_sb;
     if (adm_q.size() != 0 || dq.size() != 0) return 0;
     foreach (mq[q]) if (mq[q].size() != 0) return 0;
     return 1;
+  endfunction
+
+  // Frames in flight: placed and not yet admitted, enqueued, dequeued or being read back.
+  function bit in_flight();
+    return !idle() || !disp.idle();
   endfunction
 
   // ----------------------------------------------------------------------------------------
@@ -274,6 +286,12 @@ class ita_bmqm_sb;
       end
       n_drop[int'(obs)]++;
       if (f.err && f.ncells() > 1) n_err_multi++;
+      // Exhaustion in the middle of the frame: cells were free before it, fewer than it
+      // needs, and none was left while its record waited for the descriptor.
+      if ((f.free_before > 0) && (int'(f.ncells()) > f.free_before) && f.free0_seen) begin
+        n_exh_mid++;
+        n_exh_mid_by[int'(obs)]++;
+      end
       walk.push_back('{t: vif.cyc, n: f.ncells()});
     end else begin
       check_enq(f, e);

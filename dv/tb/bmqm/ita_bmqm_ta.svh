@@ -109,18 +109,19 @@ class ita_bmqm_ta;
         n_polls++;
       end
       if (q.size() > 0) begin
-        cur        = q.pop_front();
-        cur.tag    = next_tag;
-        cur.t_req  = vif.cyc;
-        next_tag   = next_tag + 4'd1;
-        r.vld      = 1'b1;
-        r.tag      = cur.tag;
-        r.wr       = cur.wr;
-        r.clr      = 1'b0;
-        r.table_id = cur.table_id;
-        r.index    = cur.index;
-        r.wdata    = cur.wdata;
-        sent_now   = 1;
+        cur           = q.pop_front();
+        cur.tag       = next_tag;
+        cur.t_req     = vif.cyc;
+        cur.in_flight = sb.in_flight();
+        next_tag      = next_tag + 4'd1;
+        r.vld         = 1'b1;
+        r.tag         = cur.tag;
+        r.wr          = cur.wr;
+        r.clr         = 1'b0;
+        r.table_id    = cur.table_id;
+        r.index       = cur.index;
+        r.wdata       = cur.wdata;
+        sent_now      = 1;
       end
     end
     vif.ta_req <= r;

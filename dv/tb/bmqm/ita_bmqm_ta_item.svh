@@ -16,6 +16,7 @@ class ita_bmqm_ta_item;
   // Filled in by the master
   logic      [           3:0] tag;
   longint                     t_req;
+  bit                         in_flight;  // frames were in flight when the request went out
   longint                     t_rsp;
   bit                         done;
   bit                         cancelled;  // dropped by a reset before its response

@@ -5,12 +5,15 @@
 // to the other bank until it has no free cell; then every new cell must go to the read bank,
 // is held back by a read, wins the next cycle over the new read (which is queued) and waits
 // behind queued reads. A window with a read in every cycle follows: the write waits for as
-// long as the reads go on, then completes. The probe checks every cycle; the bench checks the
-// repeated read's data and link entry, and, after the load, the frames byte for byte and
-// that every cell and descriptor is back. A random run with table accesses beside it ends the
-// test.
+// long as the reads go on, then completes. Once every frame is written, the reads go on in
+// every cycle and a TBL_BM_CELL read of the read cell finds no idle slot of its bank: after
+// its wait it claims the bank (the probe checks the wait and counts the claim; the bench
+// checks the data). The probe checks every cycle; the bench checks the repeated read's data
+// and link entry, and, after the load, the frames byte for byte and that every cell and
+// descriptor is back. A random run with table reads beside it ends the test.
 class ita_bmqm_test_bank extends ita_bmqm_test_base;
   int unsigned n_rounds = 0;
+  int unsigned n_claims = 0;  // directed table reads that the probe saw claim the bank
 
   function new(ita_bmqm_env env, int unsigned n_frames);
     super.new("bank", env, n_frames);
@@ -34,6 +37,7 @@ class ita_bmqm_test_bank extends ita_bmqm_test_base;
     ita_bmqm_frame h;
     ita_bmqm_frame f;
     int unsigned   win0;
+    int unsigned   claims0;
     int unsigned   maxc;
     int            q;
     maxc = CFG.MAX_FRAME_B / CELL_B;
@@ -74,6 +78,20 @@ class ita_bmqm_test_bank extends ita_bmqm_test_base;
     wait_admitted(1_000_000);
     $display("BANK round %0d: %0d held writes won a new read's bank", n_rounds,
              env.vif.pr_held_win - win0);
+    // No write pending now. A few cycles without reads empty the read queue; then, with a
+    // read of the cell's bank in every cycle, a table read of that cell waits and claims the
+    // bank (the new read of that cycle is queued).
+    env.disp.hammer_pct = 0;
+    env.wait_cycles(4);
+    env.disp.hammer_pct = 100;
+    env.wait_cycles(8);
+    claims0 = env.vif.pr_ta_claims;
+    check_quarter(h, h.enq.pkt.head, 0);
+    env.wait_cycles(4);
+    if (env.vif.pr_ta_claims > claims0) n_claims++;
+    $display("BANK round %0d: table read of the read cell, %0d claims of a bank", n_rounds,
+             env.vif.pr_ta_claims - claims0);
+    env.disp.hammer_pct = pct;
     env.disp.set_hammer(null, 0);
     env.sched.lock[q] = 0;
     env.drv.gap_pct   = 10;
@@ -86,7 +104,7 @@ class ita_bmqm_test_bank extends ita_bmqm_test_base;
     bit ta_busy;
     one_round(85);
     one_round(60);
-    // Random traffic with table accesses beside it, to meet the table-access claims.
+    // Random traffic with table reads beside it.
     ta_run = 1;
     fork
       begin
@@ -110,5 +128,7 @@ class ita_bmqm_test_bank extends ita_bmqm_test_base;
     require(env.vif.pr_queued > 0, "new reads queued behind a held write or a queued read");
     require(env.vif.pr_wr_beside_rd > 0, "cell writes beside a read of the other bank");
     require(env.vif.pr_pref > 0, "new cells without a read on the bank with more free cells");
+    require(n_claims == 2, "a table cell read that claims the bank of a read in every cycle");
+    require(n_ta_queue_tr > 0 && n_ta_cell_tr > 0, "table reads while frames are in flight");
   endfunction
 endclass : ita_bmqm_test_bank

@@ -1,26 +1,43 @@
 // ita_bmqm_test_base: base of the BM/QM tests: frame helpers, the table-access checks that
-// run beside the traffic, coverage requirements and the common end of a run (drain, leak
-// check, summary, verdict).
+// run beside the traffic (each counted also when frames were in flight at its request),
+// coverage requirements and the common end of a run (drain, leak check, summary with the
+// latencies the test must measure, verdict).
 virtual class ita_bmqm_test_base;
+  typedef drop_reason_e reason_q_t[$];
+
   ita_bmqm_env env;
   string       name;
   int unsigned n_frames;
-  int unsigned next_id        = 0;
-  int unsigned errors         = 0;
+  int unsigned next_id           = 0;
+  int unsigned errors            = 0;
   // Frame mix
-  int unsigned err_pct        = 0;  // frames with an error mark
-  int unsigned drop_pct       = 10;  // frames with an ACT_DROP descriptor
-  int unsigned hot_pct        = 40;  // frames to one of a few hot queues
-  int unsigned long_pct       = 15;  // frames above 1,518 bytes
-  int          hot       [$];
-  int unsigned max_queued     = 6;  // frames handed to the driver ahead
+  int unsigned err_pct           = 0;  // frames with an error mark
+  int unsigned drop_pct          = 10;  // frames with an ACT_DROP descriptor
+  int unsigned hot_pct           = 40;  // frames to one of a few hot queues
+  int unsigned long_pct          = 15;  // frames above 1,518 bytes
+  int          hot          [$];
+  int unsigned max_queued        = 6;  // frames handed to the driver ahead
+  // Descriptor delay after placement: 0 cycles, 1 to dly_short_max, or (dly_long_pct)
+  // dly_short_max + 1 to dly_long_max
+  int unsigned dly_zero_pct      = 20;
+  int unsigned dly_long_pct      = 15;
+  int unsigned dly_short_max     = 40;
+  int unsigned dly_long_max      = 300;
+  // Latencies of the summary that this test must measure (cell read and dequeue: every test)
+  bit          lat_byp           = 0;  // enqueue to dequeue response through the bypass
+  bit          lat_d2e           = 0;  // descriptor to enqueue
   // Table access beside the traffic
-  bit          ta_run         = 0;
-  int unsigned n_ta_queue     = 0;
-  int unsigned n_ta_pd        = 0;
-  int unsigned n_ta_cell      = 0;
-  int unsigned n_ta_link      = 0;
-  int unsigned n_ta_err       = 0;
+  bit          ta_run            = 0;
+  int unsigned n_ta_queue        = 0;
+  int unsigned n_ta_pd           = 0;
+  int unsigned n_ta_cell         = 0;
+  int unsigned n_ta_link         = 0;
+  int unsigned n_ta_err          = 0;
+  // The same reads, counted only when frames were in flight at the request
+  int unsigned n_ta_queue_tr     = 0;
+  int unsigned n_ta_pd_tr        = 0;
+  int unsigned n_ta_cell_tr      = 0;
+  int unsigned n_ta_link_tr      = 0;
 
   function new(string name, ita_bmqm_env env, int unsigned n_frames);
     this.name     = name;
@@ -69,26 +86,39 @@ virtual class ita_bmqm_test_base;
     f.desc.dst_queue = queue_t'(q & (env.nq - 1));
   endfunction
 
-  function drop_reason_e rand_reason();
-    drop_reason_e list[$] = '{
+  // The drop reasons a descriptor from the resolver carries: those of the resolver chapter's
+  // precedence (malformed, inject header, unknown VLAN, VLAN filter, source discard, routing,
+  // discard entry, same port, replication) and DROP_NO_ROUTE, which the chapter names for
+  // the prefix engine; DROP_TTL_EXPIRED and DROP_EMPTY_GROUP, which the shared package
+  // reserves for the lookups of a later release. The buffer manager passes any of them on.
+  function reason_q_t rsv_reasons();
+    return
+    '{
         DROP_MALFORMED,
+        DROP_INJECT_HEADER,
         DROP_UNKNOWN_VLAN,
         DROP_VLAN_FILTER,
-        DROP_SAME_PORT,
+        DROP_SRC_DISCARD,
+        DROP_ROUTING,
         DROP_DISCARD_ENTRY,
+        DROP_SAME_PORT,
+        DROP_REPLICATION,
         DROP_NO_ROUTE,
         DROP_TTL_EXPIRED,
-        DROP_EMPTY_GROUP,
-        DROP_ROUTING,
-        DROP_INJECT_HEADER,
-        DROP_SRC_DISCARD
-    };
+        DROP_EMPTY_GROUP
+    }
+    ;
+  endfunction
+
+  function drop_reason_e rand_reason();
+    reason_q_t list;
+    list = rsv_reasons();
     return list[$urandom_range(0, list.size()-1)];
   endfunction
 
-  function void set_drop(ita_bmqm_frame f);
+  function void set_drop(ita_bmqm_frame f, int reason = -1);
     f.desc.action      = ACT_DROP;
-    f.desc.drop_reason = rand_reason();
+    f.desc.drop_reason = (reason < 0) ? rand_reason() : drop_reason_e'(reason);
   endfunction
 
   // Error mark on the last word. The descriptor's length need not match an errored frame.
@@ -113,7 +143,9 @@ virtual class ita_bmqm_test_base;
     if (!plain && ($urandom_range(0, 99) < drop_pct)) set_drop(f);
     if (!plain && ($urandom_range(0, 99) < err_pct)) set_err(f, $urandom_range(0, 1));
     r = $urandom_range(0, 99);
-    f.desc_delay = (r < 20) ? 0 : (r < 85) ? $urandom_range(1, 40) : $urandom_range(41, 300);
+    if (r < dly_zero_pct) f.desc_delay = 0;
+    else if (r < 100 - dly_long_pct) f.desc_delay = $urandom_range(1, dly_short_max);
+    else f.desc_delay = $urandom_range(dly_short_max + 1, dly_long_max);
     return f;
   endfunction
 
@@ -234,6 +266,7 @@ virtual class ita_bmqm_test_base;
       end
     end
     n_ta_queue++;
+    if (it.in_flight) n_ta_queue_tr++;
     if (it.err || (int'(qe.pkts) != c.size()) || (int'(qe.cells) != int'(cells))) begin
       error($sformatf(
             "TBL_QM_QUEUE[%0d]: err %0d packets %0d cells %0d, model %0d/%0d",
@@ -260,6 +293,7 @@ virtual class ita_bmqm_test_base;
     env.ta_access(it);
     d = ita_qm_pkg::qm_ta_pd_t'(it.rdata);
     n_ta_pd++;
+    if (it.in_flight) n_ta_pd_tr++;
     if (it.err || (d.head != f.enq.pkt.head) || (d.ncells != f.enq.pkt.ncells) ||
         (d.len != len_t'(f.len)) || d.mcast || (d.src_port != f.desc.src_port) ||
         (d.ts_in != f.desc.ts) || (d.ts_enq != ts_t'(f.t_adm)) || (d.rsvd != 0) ||
@@ -297,6 +331,7 @@ virtual class ita_bmqm_test_base;
       it = new(TBL_BM_LINK, c);
       env.ta_access(it);
       n_ta_link++;
+      if (it.in_flight) n_ta_link_tr++;
       if (it.err || (it.rdata >> CELL_W) != 0) error("TBL_BM_LINK answered err or high bits");
       f.exp_next[0] = cell_ptr_t'(it.rdata);
       check_quarter(f, cell_ptr_t'(it.rdata), 1);
@@ -320,6 +355,7 @@ virtual class ita_bmqm_test_base;
     it = new(TBL_BM_CELL, {c, 2'(qt)});
     env.ta_access(it);
     n_ta_cell++;
+    if (it.in_flight) n_ta_cell_tr++;
     if (it.err) error("TBL_BM_CELL read answered err");
     for (int unsigned i = 0; i < 16 && off + i < f.len; i++) begin
       if (it.rdata[8*i+:8] != f.data[off+i]) begin
@@ -342,10 +378,13 @@ virtual class ita_bmqm_test_base;
     body();
     env.drain();
     env.leak_check("end of run");
-    env.report();
+    env.report(lat_byp, lat_d2e);
     $write("SUMMARY table access checks: %0d queue entries, %0d descriptors, ", n_ta_queue,
            n_ta_pd);
     $display("%0d cell quarters, %0d links, %0d error answers", n_ta_cell, n_ta_link, n_ta_err);
+    $write("SUMMARY of them with frames in flight: %0d queue entries, %0d descriptors, ",
+           n_ta_queue_tr, n_ta_pd_tr);
+    $display("%0d cell quarters, %0d links", n_ta_cell_tr, n_ta_link_tr);
     check_goals();
   endtask
 

@@ -1,11 +1,13 @@
 // ita_bmqm_test_errors: frames aborted at their end after their cells were written: error
 // marks on the last word (MAC error, truncation) on frames of one cell to the largest, with
 // shared words and descriptors before or after the words, and drop descriptors with every
-// resolver reason; the editor's drop events run through the merge at a high rate. Every
-// drop is checked for its reason and counted length; the walker must return every cell.
+// reason the resolver gives (four each, in turn: rsv_reasons of the base); the editor's drop
+// events run through the merge at a high rate. Every drop is checked for its reason and
+// counted length; the walker must return every cell.
 class ita_bmqm_test_errors extends ita_bmqm_test_base;
   bit ta_busy = 0;
-  int unsigned n_reasons[64];
+  int unsigned n_reasons[64];  // directed drop descriptors dropped with their own reason
+  ita_bmqm_frame dirs[$];  // the directed drop descriptors
 
   function new(ita_bmqm_env env, int unsigned n_frames);
     super.new("errors", env, n_frames);
@@ -44,28 +46,42 @@ class ita_bmqm_test_errors extends ita_bmqm_test_base;
     end
     env.drv.share_pct = 60;
     env.drv.gap_pct   = 10;
-    // Every resolver drop reason.
-    for (int i = 0; i < 44; i++) begin
-      f = new_frame(-1, 1);
-      set_drop(f);
-      send(f);
+    // Every resolver drop reason, four times each, in turn.
+    begin
+      reason_q_t list;
+      list = rsv_reasons();
+      for (int i = 0; i < 4 * list.size(); i++) begin
+        f = new_frame(-1, 1);
+        set_drop(f, int'(list[i%list.size()]));
+        dirs.push_back(f);
+        send(f);
+      end
     end
     send_random(n_frames);
     wait_admitted(2_000_000);
+    foreach (dirs[i]) begin
+      if (dirs[i].t_adm >= 0 && !dirs[i].enqueued && dirs[i].drop == dirs[i].desc.drop_reason)
+        n_reasons[int'(dirs[i].drop)]++;
+    end
     ta_run = 0;
     while (ta_busy) @(posedge env.vif.clk);
   endtask
 
   virtual function void check_goals();
-    int unsigned distinct;
-    distinct = 0;
-    for (int r = 0; r < 64; r++) begin
-      if (r != DROP_MAC_ERROR && r != DROP_OVERSIZE && env.sb.n_drop[r] != 0) distinct++;
+    reason_q_t list;
+    bit        all;
+    list = rsv_reasons();
+    all  = 1;
+    foreach (list[i]) begin
+      if (n_reasons[int'(list[i])] != 4) all = 0;
+      $display("SUMMARY drop descriptors with %s: %0d of 4 dropped with it", list[i].name(),
+               n_reasons[int'(list[i])]);
     end
     require(env.sb.n_drop[DROP_MAC_ERROR] >= 50 && env.sb.n_drop[DROP_OVERSIZE] >= 50,
             "DROP_MAC_ERROR and DROP_OVERSIZE");
     require(env.sb.n_err_multi >= 60, "error marks after two or more cells were written");
-    require(distinct >= 8, "drop descriptors with at least eight reasons");
+    require(all, $sformatf("every one of the %0d resolver drop reasons, 4 times each", list.size()
+            ));
     require(env.sb.n_ped_pass >= 20 && env.ped.n_held > 0,
             "editor drop events passed and held behind BM drops");
   endfunction

@@ -1,12 +1,16 @@
 // ita_bmqm_test_exhaust: buffer exhaustion in the middle of a frame, predicted exactly: with
 // the scheduler and the dispatcher stopped no cell is freed, so the model knows the free
-// cells before every frame. A frame that needs more cells than are left gets some and is
-// dropped (DROP_BUF_EXHAUSTED, queue drop, interrupt; or the error mark's or the drop
-// descriptor's reason, which come first); its cells come back (TBL_BM_STATUS); a frame of
-// exactly the cells left is enqueued; a frame with none left is dropped with no cell. Where
-// the configuration has fewer descriptors than cells, the descriptor pool runs out the same
-// way (DROP_NO_DESCRIPTOR). Then a race phase: slow dispatcher, no flow control, frees and
-// allocations interleave (either outcome allowed, every other check kept).
+// cells before every frame. TBL_BM_STATUS shows the free cells before the frame that runs
+// out; that frame needs more, and while its record waits for its held descriptor the table
+// shows no free cell: the cells ran out in the middle of the frame (the scoreboard counts
+// it). It is dropped (DROP_BUF_EXHAUSTED, queue drop, interrupt; or the error mark's or the
+// drop descriptor's reason, which come first); its cells come back (TBL_BM_STATUS); a frame
+// of exactly the cells left is enqueued; a frame with none left is dropped with no cell.
+// Where the configuration has fewer descriptors than cells, the descriptor pool runs out the
+// same way (DROP_NO_DESCRIPTOR). Then a race phase: the buffer filled, then dequeues in every
+// cycle and reads with 0-30 % idle cycles while frames arrive with no gaps and no flow
+// control, so frees and allocations interleave (either outcome allowed, every other check
+// kept).
 class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
   int unsigned maxc;
   int unsigned n_mid   = 0;  // exhausted after cells were allocated, checked
@@ -43,16 +47,52 @@ class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
     error("walker never finished");
   endtask
 
-  task check_free(int unsigned exp, string what);
+  // The free cells that TBL_BM_STATUS shows once the walker is done, against the model.
+  task check_free(int unsigned exp, string what, output int got);
     ita_bmqm_ta_item           it;
     ita_bm_pkg::bm_ta_status_t s;
     wait_walk_done();
     it = new(TBL_BM_STATUS, 0);
     env.ta_access(it);
-    s = ita_bm_pkg::bm_ta_status_t'(it.rdata);
+    s   = ita_bm_pkg::bm_ta_status_t'(it.rdata);
+    got = int'(s.free_bank0) + int'(s.free_bank1);
     $display("EXHAUST %s: free cells %0d + %0d, model %0d", what, s.free_bank0, s.free_bank1, exp);
-    if (int'(s.free_bank0) + int'(s.free_bank1) != int'(exp)) begin
-      error($sformatf("%s: %0d free cells, model %0d", what, s.free_bank0 + s.free_bank1, exp));
+    if (it.err || (got != int'(exp))) begin
+      error($sformatf("%s: %0d free cells, model %0d", what, got, exp));
+    end
+  endtask
+
+  // While frame f's record waits for its held descriptor: no free cell, one frame waiting.
+  task check_ran_out(ita_bmqm_frame f);
+    ita_bmqm_ta_item           it;
+    ita_bm_pkg::bm_ta_status_t s;
+    longint                    t0;
+    t0 = env.vif.cyc;
+    while (f.t_last < 0) begin
+      @(posedge env.vif.clk);
+      if (env.vif.cyc - t0 > 100000) begin
+        error($sformatf("%s: last word never taken", f.str()));
+        return;
+      end
+    end
+    env.wait_cycles(8);
+    it = new(TBL_BM_STATUS, 0);
+    env.ta_access(it);
+    s = ita_bm_pkg::bm_ta_status_t'(it.rdata);
+    $display("EXHAUST frame %0d written, descriptor held: free cells %0d + %0d, %0d frames wait",
+             f.id, s.free_bank0, s.free_bank1, s.frames_pending);
+    if (it.err || (s.free_bank0 != 0) || (s.free_bank1 != 0) || (s.frames_pending != 1) ||
+        (s.desc_pending != 0) || (f.t_adm >= 0)) begin
+      error($sformatf(
+            "%s: with its descriptor held, free %0d + %0d, frames %0d, descriptors %0d",
+            f.str(),
+            s.free_bank0,
+            s.free_bank1,
+            s.frames_pending,
+            s.desc_pending
+            ));
+    end else begin
+      f.free0_seen = 1;
     end
   endtask
 
@@ -73,6 +113,7 @@ class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
     ita_bmqm_frame f;
     int unsigned   rem;
     int unsigned   c;
+    int            got;
     env.sb.flow_ctl = 0;
     env.sched.stop = 1;
     env.disp.stall = 1;
@@ -85,19 +126,25 @@ class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
       send(f);
     end
     // 1 <= rem < maxc: this frame gets rem cells and then finds none.
+    wait_admitted();
+    check_free(rem, "before the frame that runs out", got);
     c = $urandom_range(rem + 1, maxc);
     f = frame_cells(c);
     if (f.ncells() <= rem) f = frame_cells(rem + 1);
     f.exh = ita_bmqm_frame::EXH_MUST;
     f.close_after = 1;
+    f.desc_hold = 1;
+    f.free_before = got;
     if (kind == 1) set_err(f, $urandom_range(0, 1));
     if (kind == 2) set_drop(f);
     $display("EXHAUST scenario %0d: %0d cells left, frame %0d needs %0d", kind, rem, f.id,
              f.ncells());
     send(f);
+    check_ran_out(f);
+    f.desc_hold = 0;
     wait_adm(f);
     n_mid++;
-    check_free(rem, "after the frame that ran out");
+    check_free(rem, "after the frame that ran out", got);
     // A frame of exactly the cells left is enqueued, then one cell is too many.
     if (rem <= maxc) begin
       f = frame_cells(rem);
@@ -105,14 +152,14 @@ class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
       send(f);
       wait_adm(f);
       if (f.enqueued) n_exact++;
-      check_free(0, "after the frame of the last cells");
+      check_free(0, "after the frame of the last cells", got);
       f = frame_cells(1);
       f.exh = ita_bmqm_frame::EXH_MUST;
       f.close_after = 1;
       send(f);
       wait_adm(f);
       n_zero++;
-      check_free(0, "after the frame with no cell");
+      check_free(0, "after the frame with no cell", got);
     end
     env.sb.flow_ctl = 1;
     env.drain();
@@ -195,7 +242,14 @@ class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
   endtask
 
   virtual function void check_goals();
-    require(n_mid >= 4, "buffer exhausted in the middle of a frame (forward, error, drop)");
+    int unsigned by_exh;
+    int unsigned by_err;
+    by_exh = env.sb.n_exh_mid_by[DROP_BUF_EXHAUSTED];
+    by_err = env.sb.n_exh_mid_by[DROP_MAC_ERROR] + env.sb.n_exh_mid_by[DROP_OVERSIZE];
+    require(n_mid == 4 && env.sb.n_exh_mid == 4,
+            "buffer exhausted in the middle of a frame, seen through table access, 4 times");
+    require(by_exh == 2 && by_err == 1 && env.sb.n_exh_mid - by_exh - by_err == 1,
+            "... dropped for the exhaustion twice, for the error mark and the drop descriptor");
     require(n_exact > 0 && n_zero > 0, "last free cells used, and no free cell at a frame's start");
     require(env.sb.n_drop[DROP_BUF_EXHAUSTED] >= 2, "DROP_BUF_EXHAUSTED with its queue drop");
     if (env.npds < env.ncells) require(n_nopd > 0, "DROP_NO_DESCRIPTOR");

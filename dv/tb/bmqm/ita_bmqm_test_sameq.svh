@@ -11,6 +11,7 @@ class ita_bmqm_test_sameq extends ita_bmqm_test_base;
 
   function new(ita_bmqm_env env, int unsigned n_frames);
     super.new("sameq", env, n_frames);
+    lat_byp = 1;
     foreach (n_checked[i]) n_checked[i] = 0;
   endfunction
 

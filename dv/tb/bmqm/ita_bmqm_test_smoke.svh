@@ -1,14 +1,37 @@
-// ita_bmqm_test_smoke: directed latency measurements on an idle pair of units, table writes
-// and reads on the idle buffer, then a short random run with table accesses beside it.
+// ita_bmqm_test_smoke: directed latency measurements on an idle pair of units (each printed
+// as the measured minimum and maximum against the chapter's figure), table writes and reads
+// on the idle buffer, then a short random run with table reads beside it, counted as reads
+// under traffic only when frames were in flight at their request.
 class ita_bmqm_test_smoke extends ita_bmqm_test_base;
-  int unsigned n_l2e       = 0;
-  int unsigned n_l2e_flush = 0;
+  // Measured latencies: samples, minimum, maximum
   int unsigned n_d2e       = 0;
+  int unsigned d2e_lo      = 1000;
+  int unsigned d2e_hi      = 0;
+  int unsigned n_l2e       = 0;
+  int unsigned l2e_lo      = 1000;
+  int unsigned l2e_hi      = 0;
+  int unsigned n_l2e_flush = 0;
+  int unsigned l2ef_lo     = 1000;
+  int unsigned l2ef_hi     = 0;
   int unsigned n_byp       = 0;
+  int unsigned byp_lo      = 1000;
+  int unsigned byp_hi      = 0;
   bit          ta_busy     = 0;
+  // Cycles from the last word to the descriptor in the first measurement: long enough that
+  // the scoreboard's own descriptor-to-enqueue measurement counts these frames too.
+  localparam int unsigned D2E_HOLD = 64;
 
   function new(ita_bmqm_env env, int unsigned n_frames);
     super.new("smoke", env, n_frames);
+    lat_byp = 1;
+    lat_d2e = 1;
+  endfunction
+
+  static function void minmax(int unsigned v, ref int unsigned n, ref int unsigned lo,
+                              ref int unsigned hi);
+    n++;
+    if (v < lo) lo = v;
+    if (v > hi) hi = v;
   endfunction
 
   // Wait until frame f has an admission (or a dequeue response, with rsp set).
@@ -45,16 +68,20 @@ class ita_bmqm_test_smoke extends ita_bmqm_test_base;
       f.close_after = 1;
       send(f);
       while (f.t_last < 0) @(posedge env.vif.clk);
-      env.wait_cycles(40);
+      env.wait_cycles(D2E_HOLD);
       f.desc_hold = 0;
       wait_frame(f);
-      n_d2e++;
-      if (f.t_adm - f.t_desc != 2) begin
-        error($sformatf("descriptor to enqueue %0d cycles, specification 2", f.t_adm - f.t_desc));
+      if (f.t_adm < 0) continue;
+      minmax(f.t_adm - f.t_desc, n_d2e, d2e_lo, d2e_hi);
+      if (f.t_adm - f.t_desc != SPEC_D2E_LAT) begin
+        error(
+            $sformatf(
+            "descriptor to enqueue %0d cycles, specification %0d", f.t_adm - f.t_desc, SPEC_D2E_LAT
+            ));
       end
     end
-    $display("LATENCY descriptor to enqueue (frame written first): %0d frames, specification 2: %s",
-             n_d2e, ita_bmqm_env::verdict(errors == 0));
+    env.lat_line("descriptor to enqueue, directed (frame written first)", n_d2e, d2e_lo, d2e_hi,
+                 SPEC_D2E_LAT, 1);
     // Last word to enqueue: the descriptor is there before the frame's words.
     for (int lane = 0; lane < int'(env.nbytes / 8); lane++) begin
       for (int fl = 0; fl < 2; fl++) begin
@@ -71,6 +98,7 @@ class ita_bmqm_test_smoke extends ita_bmqm_test_base;
         env.wait_cycles(10);
         env.drv.hold = 0;
         wait_frame(f);
+        if (f.t_adm < 0) continue;
         exp = f.flush ? 4 : 3;
         if (f.flush != fl) error("flush case not built as intended");
         if (f.t_adm - f.t_last != exp) begin
@@ -81,13 +109,14 @@ class ita_bmqm_test_smoke extends ita_bmqm_test_base;
                 )
                 });
         end
-        n_l2e++;
-        if (f.flush) n_l2e_flush++;
+        if (f.flush) minmax(f.t_adm - f.t_last, n_l2e_flush, l2ef_lo, l2ef_hi);
+        else minmax(f.t_adm - f.t_last, n_l2e, l2e_lo, l2e_hi);
       end
     end
-    $write("LATENCY last word to enqueue (descriptor first): %0d frames (%0d with a flush cycle), ",
-           n_l2e, n_l2e_flush);
-    $display("specification 3, 4 with a flush: %s", ita_bmqm_env::verdict(errors == 0));
+    env.lat_line("last word to enqueue, descriptor first, no flush cycle", n_l2e, l2e_lo, l2e_hi, 3,
+                 1);
+    env.lat_line("last word to enqueue, descriptor first, with the flush cycle", n_l2e_flush,
+                 l2ef_lo, l2ef_hi, 4, 1);
     // Enqueue to dequeue response through the bypass of an empty queue.
     env.disp.stall = 0;
     for (int i = 0; i < 4; i++) begin
@@ -101,14 +130,18 @@ class ita_bmqm_test_smoke extends ita_bmqm_test_base;
       send(f);
       wait_frame(f, 1);
       env.sched.force_q = -1;
-      n_byp++;
-      if (f.t_rsp - f.t_adm != 2) begin
+      if (f.t_rsp < 0) continue;
+      minmax(f.t_rsp - f.t_adm, n_byp, byp_lo, byp_hi);
+      if (f.t_rsp - f.t_adm != SPEC_DEQ_LAT) begin
         error($sformatf(
-              "enqueue to dequeue response through the bypass %0d cycles, specification 2",
-              f.t_rsp - f.t_adm
+              "enqueue to dequeue response through the bypass %0d cycles, specification %0d",
+              f.t_rsp - f.t_adm,
+              SPEC_DEQ_LAT
               ));
       end
     end
+    env.lat_line("enqueue to dequeue response through the bypass, directed", n_byp, byp_lo, byp_hi,
+                 SPEC_DEQ_LAT, 1);
     env.sched.stop  = 0;
     env.drv.gap_pct = 10;
     env.drain();
@@ -172,7 +205,10 @@ class ita_bmqm_test_smoke extends ita_bmqm_test_base;
   endtask
 
   virtual function void check_goals();
-    require(n_d2e > 0 && n_l2e > 0 && n_byp > 0, "latency measurements");
-    require(n_ta_queue > 0 && n_ta_pd > 0 && n_ta_cell > 0, "table reads under traffic");
+    require(
+        n_d2e == 8 && n_l2e == env.nbytes / 8 && n_l2e_flush == env.nbytes / 8 - 1 && n_byp == 4,
+        "every directed latency measured");
+    require(n_ta_queue_tr > 0 && n_ta_pd_tr > 0 && n_ta_cell_tr > 0,
+            "table reads while frames are in flight");
   endfunction
 endclass : ita_bmqm_test_smoke

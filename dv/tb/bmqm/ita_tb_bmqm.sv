@@ -4,7 +4,8 @@
 // Function: the environment (ita_bmqm_env) plays the parser, resolver, scheduler,
 // dispatcher, editor events and table-access master around the two units; the probe
 // ita_tb_bmqm_probe checks the bank rule on BM's bank RAM ports. Plusargs:
-//   +test=smoke|random|sameq|exhaust|errors|reset|bank  +seed=N  +frames=N  +max_cycles=N
+//   +test=smoke|random|sameq|exhaust|errors|reset|bank|claim  +seed=N  +frames=N
+//   +max_cycles=N
 // A run ends with "TEST PASSED", or "TEST FAILED" and a non-zero exit; the cycle watchdog
 // and the progress watchdog fail a run that does not end.
 module ita_tb_bmqm;
@@ -81,7 +82,8 @@ module ita_tb_bmqm;
 
   // Bank rule, on BM's bank RAM ports (and the writer's request and the free counts).
   ita_tb_bmqm_probe #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .TA_WAIT(SPEC_TA_WAIT)
   ) u_probe (
       .i_clk         (clk),
       .i_rst_n       (vif.rst_n),
@@ -162,6 +164,11 @@ module ita_tb_bmqm;
       end
       "bank": begin
         ita_bmqm_test_bank c;
+        c = new(env, frames);
+        t = c;
+      end
+      "claim": begin
+        ita_bmqm_test_claim c;
         c = new(env, frames);
         t = c;
       end

@@ -18,6 +18,16 @@ package ita_tb_bmqm_pkg;
 
   localparam cfg_t CFG = tb_cfg();
 
+  // Fixed figures of the chapters, typed in here rather than taken from the units' packages:
+  // cell read latency 3 ("Buffer manager", Interfaces; "Interfaces between units"), dequeue
+  // latency 2 ("Queue manager", Pipeline and latency), a table access claims its bank after
+  // 16 cycles ("Buffer manager", Hazards), descriptor to enqueue 2 ("Buffer manager",
+  // Pipeline and latency).
+  localparam int unsigned SPEC_RD_LAT = 3;
+  localparam int unsigned SPEC_DEQ_LAT = 2;
+  localparam int unsigned SPEC_TA_WAIT = 16;
+  localparam int unsigned SPEC_D2E_LAT = 2;
+
   typedef class ita_bmqm_sb;
   typedef class ita_bmqm_res;
   typedef class ita_bmqm_sched;
@@ -43,4 +53,5 @@ package ita_tb_bmqm_pkg;
   `include "ita_bmqm_test_errors.svh"
   `include "ita_bmqm_test_reset.svh"
   `include "ita_bmqm_test_bank.svh"
+  `include "ita_bmqm_test_claim.svh"
 endpackage : ita_tb_bmqm_pkg

@@ -9,7 +9,7 @@
 // previous cycle; a held write goes in the next cycle unless the queued read or a table
 // access takes every bank it may use; a write is held back only when every bank it may use
 // is taken; the further words of a Lab-min cell go to that cell; a table access that takes
-// a bank from the write or from a new read has waited BM_TA_WAIT cycles since its request
+// a bank from the write or from a new read has waited TA_WAIT cycles since its request
 // (an access that has not waited only takes a bank left idle). The writer's request and its
 // new-cell flag, the table access grant and the free counts are taken from the unit; the rest
 // is seen on the RAM ports, the read request and the table-access bus. Violations are counted
@@ -20,7 +20,9 @@ module ita_tb_bmqm_probe
   import ita_pkg::*;
   import ita_bm_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_EDGE
+    parameter cfg_t CFG = CFG_EDGE,
+    // Cycles a table access waits before it may claim a bank (the chapter's figure, 16)
+    parameter int unsigned TA_WAIT = 16
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -137,7 +139,7 @@ module ita_tb_bmqm_probe
       n_addr = rd_addr(i_rd_req);
       // A request replaces a pending one; a cell access seen now is the latest request's.
       if (i_ta_req.vld && (i_ta_req.table_id == TBL_BM_CELL)) ta_t = p_cyc;
-      ta_aged = (p_cyc - ta_t >= longint'(BM_TA_WAIT));
+      ta_aged = (p_cyc - ta_t >= longint'(TA_WAIT));
       q_vld   = p_rd_vld && !p_rd_went;
       q_busy  = q_vld ? (2'b01 << p_rd_bank) : 2'b00;
       n_busy  = n_vld ? (2'b01 << n_bank) : 2'b00;

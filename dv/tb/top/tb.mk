@@ -1,9 +1,9 @@
 # Top-level testbench of Itasca-ESW: the whole switch (rtl/ita_esw.f) in ita_tb_top with the
 # class-based environment (dv/env), the reference model (dv/model) and the tests of this
 # folder, one test per run, selected by +test=NAME.
-#   top      : both shipped configurations
-#   top_perf : the Edge-switch's line-rate target (Edge only): 20,000 64-byte frames with tvalid
-#              held high, the same with the 25GbE spacing, and the ingress-FIFO burst
+#   top      : both shipped configurations; on the Edge-switch also its performance targets
+#              (line_rate: 20,000 64-byte frames with tvalid held high; line_rate_25g: the same
+#              with the 25GbE spacing; parser_burst: the ingress-FIFO burst)
 # Every run starts from random initial state (dv/run_test.sh gives +verilator+rand+reset+2)
 # with assertions on; +verilator+error+limit lets a run report several errors before it stops.
 # Coverage data (--coverage-user) goes to $(BUILD)/test/<tb>_<cfg>/<run>.dat.
@@ -24,14 +24,10 @@ top_ARGS_idle_latency := $(TOP_COMMON_ARGS) +test=idle_latency +seed=5 +samples=
 $(foreach c,edge lab,$(foreach r,$(top_RUNS), \
   $(eval top_ARGS_$(r)_$(c) := +verilator+coverage+file+$(BUILD)/test/top_$(c)/$(r).dat)))
 
-TB_NAMES += top_perf
-top_perf_TOP := ita_tb_top
-top_perf_FILES := -F dv/tb/top/files.f
-top_perf_CFGS := edge
-top_perf_RUNS := line_rate line_rate_25g parser_burst
-top_perf_VFLAGS := --coverage-user --timescale 1ps/1ps
-top_perf_ARGS_line_rate := $(TOP_COMMON_ARGS) +test=line_rate +gap=zero +seed=13 +frames=20000
-top_perf_ARGS_line_rate_25g := $(TOP_COMMON_ARGS) +test=line_rate +gap=25g +seed=17 +frames=20000
-top_perf_ARGS_parser_burst := $(TOP_COMMON_ARGS) +test=parser_burst +seed=19 +burst_frames=400
-$(foreach r,$(top_perf_RUNS), \
-  $(eval top_perf_ARGS_$(r)_edge := +verilator+coverage+file+$(BUILD)/test/top_perf_edge/$(r).dat))
+# The Edge-switch's performance targets, in the same build as the Edge-switch runs above.
+top_RUNS_edge := line_rate line_rate_25g parser_burst
+top_ARGS_line_rate := $(TOP_COMMON_ARGS) +test=line_rate +gap=zero +seed=13 +frames=20000
+top_ARGS_line_rate_25g := $(TOP_COMMON_ARGS) +test=line_rate +gap=25g +seed=17 +frames=20000
+top_ARGS_parser_burst := $(TOP_COMMON_ARGS) +test=parser_burst +seed=19 +burst_frames=400
+$(foreach r,$(top_RUNS_edge), \
+  $(eval top_ARGS_$(r)_edge := +verilator+coverage+file+$(BUILD)/test/top_edge/$(r).dat))

@@ -1,0 +1,32 @@
+// ita_tb_ped_if: the core-clock signals between the dispatcher testbench and ita_ped, sized
+// for the largest configuration (a narrower configuration uses the low bits).
+//
+// Function: the bench plays the queue manager and scheduler (dequeue responses, credits,
+// pause), the buffer manager (cell read responses), the control unit (transmit enables, table
+// access) and the event merge (busy); it drives those inputs on the falling edge of clk and
+// samples the unit's outputs there.
+interface ita_tb_ped_if (
+    input logic clk
+);
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+
+  logic                            rst_n;
+  longint                          cyc;  // core cycle count
+  // Dequeue responses, credits and pause to the scheduler
+  deq_rsp_t                        deq_rsp;
+  logic         [     MAX_PORTS:0] credit_ret;
+  logic         [     MAX_PORTS:0] pause;
+  // Cell reads
+  cell_rd_req_t                    rd_req;
+  cell_rd_rsp_t                    rd_rsp;
+  logic         [8*MAX_CORE_B-1:0] rd_data;
+  // Transmit enables, table access, events
+  logic         [   MAX_PORTS-1:0] tx_enable;
+  ta_req_t                         ta_req;
+  ta_rsp_t                         ta_rsp;
+  cnt_evt_t                        evt_tx;
+  cnt_evt_t                        evt_drop;
+  logic                            evt_drop_busy;
+  logic                            irq_underrun;
+endinterface : ita_tb_ped_if

@@ -1,0 +1,21 @@
+# Dispatcher testbench: ita_ped alone, the bench playing the queue manager and scheduler, the
+# buffer manager's cell reads, the control unit, the event merge and the egress MACs
+# (specification, chapter "Packet editor and dispatcher").
+TB_NAMES += ped
+ped_TOP := ita_tb_ped
+ped_FILES := -F rtl/pkg/pkg.f -F rtl/common/common.f rtl/bm/ita_bm_pkg.sv -F rtl/ped/ped.f \
+             -F dv/tb/ped/files.f
+ped_CFGS := edge lab
+ped_RUNS := smoke random ratio linerate txdis trap reset reset_min
+ped_ARGS_smoke := +test=smoke +seed=1 +frames=150
+ped_ARGS_random := +test=random +seed=2 +frames=900
+# The MAC ports on clocks of their own, 390.625 MHz down to 195 MHz.
+ped_ARGS_ratio := +test=random +seed=3 +frames=600 +tx_mix
+ped_ARGS_linerate := +test=linerate +seed=4 +frames=40
+ped_ARGS_txdis := +test=txdis +seed=5 +frames=500
+ped_ARGS_trap := +test=trap +seed=6 +frames=300
+ped_ARGS_reset := +test=reset +seed=7 +frames=200
+# Every reset at the shortest length the integration chapter allows (two ctrl_clk cycles).
+ped_ARGS_reset_min := +test=reset +seed=8 +frames=200 +core_rst_min=7 +core_rst_max=7 \
+  +port_rst_max=1
+ped_VFLAGS := --timescale 1ps/1ps -Wno-fatal
