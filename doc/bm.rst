@@ -11,7 +11,8 @@ Files: ``ita_bm_pkg.sv`` (constants, internal types, table layouts), ``ita_bm.sv
 banks, link RAM, free lists, FIFOs, event merge), ``ita_bm_align.sv`` (frame realignment),
 ``ita_bm_write.sv`` (cell allocation, linking, frame records), ``ita_bm_arb.sv`` (bank
 arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join and admission),
-``ita_bm_walk.sv`` (return of dropped frames' cells), ``ita_bm_ta.sv`` (table access). The free lists and
+``ita_bm_walk.sv`` (return of dropped frames' cells), ``ita_bm_ta.sv`` (table access),
+``ita_bm_hold.sv`` (read hold towards the editor). The free lists and
 the RAM-sized queues are the common cell ``ita_ram_fifo`` (first-word-fall-through FIFO on a
 one-read one-write RAM, with an optional fill sweep for free lists).
 
@@ -65,7 +66,7 @@ Function
      * - descriptor action ``ACT_GROUP`` (asserted never to arrive in this release)
        - ``DROP_REPLICATION``
      * - no free cell in both banks when a cell was needed (the rest of the frame was
-       discarded, not written)
+         discarded, not written)
        - ``DROP_BUF_EXHAUSTED``
      * - no free packet descriptor in QM
        - ``DROP_NO_DESCRIPTOR``
@@ -144,6 +145,12 @@ Interfaces
      - ``cell_rd_rsp_t``, ``[CORE_W]``
      - response (``port`` and ``last`` of the request, ``next`` = link entry of the cell read)
        and the word, ``BM_RD_LAT`` = 3 cycles after the request, from registers
+   * - ``o_rd_hold``
+     - out
+     - 1
+     - read hold to the editor, a one-cycle pulse from a register, at least ``BM_HOLD_GAP``
+       = 32 cycles from one to the next: in the cycle after it, ``i_rd_req.vld`` must be low
+       (the editor asserts it). See `Read hold`_
    * - ``i_ta_req``, ``o_ta_rsp``
      - in / out
      - ``ta_req_t``, ``ta_rsp_t``
@@ -181,7 +188,8 @@ designer's debug bench printed the two enqueue figures (see `Verification status
      - **3** (``BM_RD_LAT``), every request, asserted (``a_fixed_latency``)
    * - last word taken (``i_vld & o_rdy``) to ``o_enq.vld``, descriptor already there
      - **3**; **4** when the last word needs a flush cycle; longer while a write is held back
-       by a read (below)
+       by a read (below; each word at most ``BM_W_WAIT`` + ``BM_HOLD_GAP`` + 2 = 50 cycles,
+       see `Read hold`_)
    * - descriptor (``i_desc_vld``) to ``o_enq.vld``, frame already written
      - **2**
    * - admission to ``o_res_credit`` and to the drop event
@@ -190,6 +198,15 @@ designer's debug bench printed the two enqueue figures (see `Verification status
      - the parser's
    * - reset release to ``o_init_done``
      - cells_per_bank + 1 (Edge-switch 8,193; Lab-min 129)
+   * - table access request (``i_ta_req.vld``) to ``o_ta_rsp.vld``
+     - **3** in an idle slot at once; at most **19** (``BM_TA_WAIT`` + 3) when the claim
+       finds its slot; **22** (cell) or **21** (link read) when it needs the read hold; at
+       most **53** when the hold must wait for the gap after an earlier one (`Read hold`_)
+   * - hold request (a claiming access that a read keeps from its slot) to ``o_rd_hold``
+     - **1**; up to ``BM_HOLD_GAP`` - 1 = 31 more while the gap after the previous hold runs
+   * - ``o_rd_hold`` (cycle h) to the claimed slot
+     - link read in h+1 (no read request in h+1); cell access or held write in h+2 (the
+       queued read of h went in h+1)
 
 Idle-latency budget: "join, cell write and admission 3". For a short frame the descriptor
 comes after the frame's words (the lookups take longer than the parser's word path), and the
@@ -273,10 +290,16 @@ Hazards and how they are resolved
   idle bank. A queued read always goes in the next cycle, so every read keeps its fixed
   latency. A write that is held back wins the next cycle over a new read, but not over a
   queued read: while reads to the write's bank keep the queue occupied (each new read to the
-  same bank as the queued one is queued again), the write waits. The reads end when the
-  editor has no more cells of that bank to read, so this delays the input but never deadlocks;
-  on Edge-switch a write is bound to one bank only when the other bank has no free cell, on
-  Lab-min for the second to fourth word of each cell.
+  same bank as the queued one is queued again), the write waits. After ``BM_W_WAIT`` = 16
+  cycles in a row it asks for the read hold (`Read hold`_), which leaves the queue empty for
+  one cycle, and goes then. On Edge-switch a write is bound to one bank only when the other
+  bank has no free cell, on Lab-min for the second to fourth word of each cell.
+* **Bank and link port claims under a read in every cycle.** Once the read queue holds a
+  read of bank B and the editor reads bank B in every cycle, bank B is taken in every cycle
+  (the queued read must go, the new read is queued again to keep the fixed latency), and a
+  link RAM read port is taken in every cycle with a read request. No slot can be made
+  inside the buffer manager without breaking the fixed read latency: the read hold makes one
+  at the editor.
 * **Free list head.** A free list shows its head one cycle after a push into an empty list
   (the push goes straight into the output buffer). The writer checks "no free cell" on the
   free counts (both zero: exhaustion) and "free head" per bank (a bank whose count is not zero
@@ -294,11 +317,49 @@ Hazards and how they are resolved
   pairs. Frames are enqueued in arrival order, so frames from one source to one queue keep
   their order.
 
+Read hold
+---------
+
+An access that waited its claim time and still finds its slot taken by the cell reads asks
+the editor for one cycle without a read: ``o_rd_hold`` (``ita_bm_hold``). The editor's cell
+read arbitration grants nothing in the cycle the hold is high, so no read request arrives in
+the next one (:doc:`ped`, "Function", read hold).
+
+* **Requests.** A ``TBL_BM_CELL`` access that waited ``BM_TA_WAIT`` = 16 cycles and whose
+  bank the queued read takes (the only thing it does not go before); a ``TBL_BM_LINK`` read
+  that waited 16 cycles beside a cell read request (the request has the link RAM read port
+  in its own cycle, always); a cell write held back ``BM_W_WAIT`` = 16 cycles in a row (its
+  only bank taken by the queued read). A link write needs no hold: it stalls the writer.
+* **Timing.** A request in cycle c raises ``o_rd_hold`` in c+1 (a register). Cycle c+2 has
+  no read request (the editor's part): the queued read (a request of c+1) goes, a claiming link read takes the
+  link RAM read port. Cycle c+3 has an empty read queue: a claiming cell access takes its
+  bank before the new read (which is queued, so the read latency stays 3), else the held
+  write does (it goes before a new read, as every write held in the previous cycle). The
+  outcomes are asserted in ``ita_bm_hold``.
+* **Spacing.** From one hold to the next at least ``BM_HOLD_GAP`` = 32 cycles (a gap
+  counter; a request waits while it runs). The editor therefore loses at most one read
+  cycle in any 32; its rate rule counts that loss (:doc:`ped`, "Rate rule: no underrun").
+* **Bounds.** A table access requested in cycle r: served in an idle slot, or claims in
+  r+17; with the hold its cell access is served in r+20 (link read r+19), its response two
+  cycles later (22, 21 cycles). Where an earlier hold came within the 31 cycles before, the hold waits for the gap, at most 31 cycles: response at most 53 cycles after
+  the request. These figures assume the editor honours the hold. A held cell write goes at most ``BM_W_WAIT`` + 3 = 19 cycles after its first
+  held cycle when the gap is free, ``BM_W_WAIT`` + ``BM_HOLD_GAP`` + 2 = 50 at most otherwise;
+  the cell access has the freed cycle first, so a claiming table access of the same bank in
+  that cycle sends the write to the next hold (one table access at a time is open, and it
+  claims once).
+* **A hold not honoured.** The buffer manager does not depend on the hold for its own
+  correctness: a read request in the cycle after a hold is served at the fixed latency like
+  any other, the access goes on waiting and raises the hold again once the gap has run.
+* **Cost.** One lost read cycle per hold. A hold whose access was served in the meantime
+  (the reads paused by themselves) is not taken back. An idle switch raises none: the link
+  read, the queued read and the held write all need cell reads.
+
 Tables
 ------
 
 Layouts are packed structs in ``ita_bm_pkg``, bit 0 first. Every access answers with one
-response, two cycles after it is served; an index out of range or a write to a read-only table
+response, two cycles after it is served, at most 53 cycles after its request while the editor
+honours the read hold (`Read hold`_); an index out of range or a write to a read-only table
 answers ``err`` = 1. A new request replaces a pending one.
 
 .. list-table::
@@ -313,13 +374,15 @@ answers ``err`` = 1. A new request replaces a pending one.
      - read, write
      - the 128-bit quarter (quarter q = bytes 16q to 16q+15 of the cell). Served in a cycle
        its bank is idle; after 16 cycles it claims the bank (the writer waits, a new read is
-       queued)
+       queued); where the queued read holds the bank then, it raises the read hold and takes
+       the bank two cycles after it
    * - ``TBL_BM_LINK``
      - cell pointer
      - read, write
-     - ``bm_ta_link_t``: bits 13:0 next cell pointer. A read waits for a cycle without a cell
-       read request (the editor cannot be stalled); a write takes a cycle the writer leaves
-       the link write port free, after 16 cycles it stalls the writer for one cycle
+     - ``bm_ta_link_t``: bits 13:0 next cell pointer. A read is served in a cycle without a
+       cell read request; after 16 cycles it raises the read hold and is served in the cycle
+       after it. A write takes a cycle the writer leaves the link write port free, after 16
+       cycles it stalls the writer for one cycle
    * - ``TBL_BM_STATUS``
      - 0
      - read
@@ -349,20 +412,28 @@ a frame, start lane in range, frame length between 60 bytes and the configuratio
 frame); the writer's grants; the join (source port, length); no ``ACT_GROUP``; a drop
 descriptor carries a reason; destination in range; an enqueue has cells and a free
 descriptor; one link writer and one push source per bank per cycle; the editor's event held
-while busy; the table-access response two cycles after service. Simulation only (a shadow
-allocated bit per cell, under ``ifndef SYNTHESIS`` because synthesis has no use for it): no
-cell allocated twice, no cell freed twice, no read of a free cell.
+while busy; the table-access response two cycles after service; the outcome of a read hold
+that the editor honoured (no read request in the cycle after it): a claiming link read
+served in that cycle, a claiming cell access in the cycle after, a claiming held write in the
+cycle after unless a table access takes a bank then (``ita_bm_hold``). That the editor honours
+the hold is asserted in the editor (:doc:`ped`, ``a_hold_no_read``), not here: a read that
+comes anyway is served at its fixed latency, and the claim waits as it would without the
+hold, which a bench that plays the editor without the hold sees. Simulation only (under ``ifndef SYNTHESIS`` because synthesis has no use
+for them): a shadow allocated bit per cell (no cell allocated twice, no cell freed twice, no
+read of a free cell); a count of the cycles since the last hold, apart from the gap counter
+(holds at least ``BM_HOLD_GAP`` cycles apart).
 
 Known limitations
 -----------------
 
-* A write held back by a read waits while the read queue stays occupied by reads to its
-  bank (see `Hazards and how they are resolved`_); the delay is bounded by the editor's reads
-  of that bank, not by a fixed number.
-* The walker and the table link reads use the link RAM read port only in cycles without a cell
-  read request. Under a long unbroken stream of cell reads (possible on Lab-min, whose egress
-  can exceed its core bandwidth), dropped multi-cell frames wait in the walk queue and a table
-  link read waits; when the walk queue is full the admission, and then the input, wait.
+* The walker uses the link RAM read port only in cycles without a cell read request and
+  without a table link read. Under a long unbroken stream of cell reads (possible on Lab-min,
+  whose egress can exceed its core bandwidth), dropped multi-cell frames wait in the walk
+  queue; when the walk queue is full the admission, and then the input, wait. The walker does
+  not raise the read hold (it would cost the editor one read per cell of a dropped frame);
+  the wait ends with the stream of reads.
+* A table access, a claim of which needs the read hold within 31 cycles of an earlier hold,
+  waits for the gap: up to 53 cycles from request to response instead of 22.
 * The cell write rate is one cell per cycle. Frames just over a multiple of 64 bytes need
   almost twice the cells per byte; at line rate on every port such a mix exceeds one cell
   write per cycle, and the input back-pressures the ingress. This is the specification's
@@ -372,6 +443,33 @@ Known limitations
 
 Verification status
 -------------------
+
+The read hold (this revision):
+
+* Lint: ``verilator --lint-only -Wall`` and ``slang`` on both tops, and Verilator on
+  ``ita_bm`` alone: clean; ``verible-verilog-format --verify`` on this unit's files: clean.
+* ``make test TB="bmqm ped top"``, both configurations: the BM/QM testbench does not connect
+  ``o_rd_hold`` and does not honour the hold yet (a change is requested of its owner); its
+  runs pass except ``claim``, which still fails (table read B waits until the bench stops its
+  stream of reads). The top-level runs pass except ``interrupts`` on Edge-switch, which
+  fails the same way with the RTL before this change (buffer exhaustion interrupt not seen;
+  no hold is raised in that run). In the top-level runs the hold comes only on Lab-min, from
+  held writes (in a copy with a debug counter: 10 holds in ``random_unicast``, 9 in
+  ``reset_traffic``), and the outcome assertions hold.
+* In a copy of the BM/QM testbench changed as requested (the dispatcher model leaves out its
+  read in the cycle after a hold; not in the repository, not a make target), both
+  configurations: ``claim`` answered table read A in 19 cycles and table read B in 22 in all
+  four rounds (the figures of `Pipeline and latency`_); ``bank`` raised 52 write holds on each
+  configuration and passed; every other run passed except ``random`` on Edge-switch, which
+  missed one of its stimulus goals (a same-cycle enqueue and dequeue on an empty and a
+  one-packet queue) with the changed read timing: the bench's owner has to look at its seed
+  or length.
+* ``make elab`` (Yosys structural check of the whole design): clean on both
+  configurations.
+* Not run: coverage measurement; formal proofs of the hold; the designer's debug bench of
+  the earlier revisions (below).
+
+Earlier revisions (before the read hold; not repeated since):
 
 Run by the designer, with a debug bench outside the project (BM and QM together; a core-bus
 packer model, a resolver model with descriptor credits, a scheduler model and an editor model

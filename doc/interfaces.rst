@@ -82,6 +82,9 @@ Cell read (PED to BM)
 ``cell_rd_req_t``: requesting port context, cell, word within the cell (Lab-min has four
 words per cell), free-after-read and last flags. ``cell_rd_rsp_t`` returns the port, the next
 cell of the frame and the last flag beside the data word, a fixed latency after the request.
+BM's ``o_rd_hold`` (a one-cycle pulse, at least ``BM_HOLD_GAP`` cycles apart) asks PED to
+issue no cell read in the next cycle, so that a table access or a held cell write that has
+waited its claim time gets the bank (buffer manager chapter, "Read hold").
 
 Table-access bus (CTL to every unit)
 ------------------------------------

@@ -4,9 +4,11 @@ Packet editor and dispatcher (PED)
 The packet editor and dispatcher turns dequeued packets into egress streams: it walks each
 frame's cells in the buffer, passes the words through the editor stage boundary and the
 dispatcher into per-port egress FIFOs, converts them to 64-bit beats and crosses them into the
-port clocks. Top module ``ita_ped`` (``rtl/ped/``), parameters ``CFG`` and ``BM_RD_LAT`` (the
+port clocks. Top module ``ita_ped`` (``rtl/ped/``), parameters ``CFG``, ``BM_RD_LAT`` (the
 buffer manager's cell-read latency in core cycles, ``ita_bm_pkg::BM_RD_LAT`` = 3; the top
-level passes BM's value, the default is the same figure).
+level passes BM's value, the default is the same figure) and ``BM_HOLD_GAP`` (the least
+number of cycles from one read hold of the buffer manager to the next,
+``ita_bm_pkg::BM_HOLD_GAP`` = 32; the default is BM's figure).
 
 This release builds the dispatcher path. The editor (MAC rewrite, VLAN push, pop and rewrite,
 MPLS push, pop and swap, TTL and hop-limit decrement, incremental IPv4 checksum) and the
@@ -47,6 +49,13 @@ Function
 * **Read arbitration.** At most one cell read per cycle: a round robin (``ita_rr_arb``) over
   the contexts that can read, i.e. whose next pointer is known and which hold a credit of
   their core-side egress FIFO (a read is only issued when the word it returns has a place).
+* **Read hold.** In a cycle with ``i_rd_hold`` high the round robin takes no request: nothing
+  is granted, ``o_rd_req`` carries no read in the next cycle, and the round robin's turn does
+  not move (the context that would have been granted is granted next). The buffer manager
+  raises it for one cycle when a table access or a cell write has waited its claim time for a
+  slot that the cell reads keep taking (:doc:`bm`, "Read hold"), at most once in
+  ``BM_HOLD_GAP`` = 32 cycles. The cost is one read cycle per hold; see `Rate rule: no
+  underrun`_.
 * **Transmit enable.** ``i_tx_enable[p]`` (``PORT_CTRL.TX_EN``) is sampled when a frame's
   walk starts. A frame of a disabled port is walked all the same (so that its cells are
   freed) but marked ``discard``: its reads need no egress credit and its words are not written
@@ -118,6 +127,12 @@ Interfaces
      - in
      - ``cell_rd_rsp_t``, ``[CORE_W]``
      - BM's response and word, exactly ``BM_RD_LAT`` cycles after the request
+   * - ``i_rd_hold``
+     - in
+     - 1
+     - BM's read hold, a one-cycle pulse from a register, at least ``BM_HOLD_GAP`` cycles
+       apart (asserted): no read is granted in its cycle, so ``o_rd_req.vld`` is low in the
+       next (asserted, ``a_hold_no_read``)
    * - ``i_tx_enable``
      - in
      - ``[NPORTS]``
@@ -202,8 +217,9 @@ Rate rule: no underrun
 A started frame must be served at no less than its line rate: 64 bits per tx_clk cycle
 (390.625 MHz), i.e. 40 bits or 5 bytes per core cycle, one 64-byte cell per 12.8 core cycles.
 In the round robin over ``all_ports`` contexts a requesting context waits at most once for
-every other port (asserted, ``a_rd_wait_bound``: granted within ``all_ports - 1`` cycles).
-The worst case between the first reads of two consecutive cells of a frame is
+every other port (asserted, ``a_rd_wait_bound``: granted within ``all_ports - 1`` cycles
+without a read hold; a hold cycle is counted apart, below). Without holds, the worst case
+between the first reads of two consecutive cells of a frame is
 
     cell_period = max(words_per_cell x all_ports, BM_RD_LAT + all_ports) core cycles
 
@@ -232,6 +248,32 @@ of ``BM_RD_LAT + 1`` cycles, then at most ``all_ports - 1`` other grants).
 The choice is made at elaboration (``ita_ped_pkg::cut_through(CFG, BM_RD_LAT)``), and the
 transmit FIFO depth with it (``tx_aw``); ``ita_ped_eport`` checks at elaboration that the
 FIFO holds twice the threshold (cut-through) or the largest frame (store-and-forward).
+
+**With the buffer manager's read hold.** A hold cycle grants nothing and moves no turn, so
+it delays every waiting context by exactly one cycle: one lost read cycle per hold, whatever
+the hold was for. Holds come at least ``BM_HOLD_GAP`` = 32 cycles apart (the buffer manager
+spaces them; asserted here as an input premise, ``a_hold_gap``), so any stretch of *T*
+cycles holds at most ceil(*T* / 32) of them. For *m* consecutive cell periods of one frame,
+on Edge-switch,
+
+    T <= 12 m + k,   k <= ceil(T / 32),   hence k <= (12 m + 32) / 31
+
+* one cell period takes at most 13 cycles (0.2 cycles more than its 12.8 of drain): the
+  first two cells may arrive 13 cycles apart instead of 12;
+* from two periods on the reads are ahead of the drain again (*m* = 2: 25 cycles against
+  25.6; *m* = 3: 38 against 38.4; the margin grows by 0.41 cycles per cell on average), and
+  on average a cell comes every 12 x 32 / 31 = 12.39 cycles at most.
+
+So the cut-through argument above keeps its form: after the commit, 16 beats (25.6 cycles of
+transmission) are ahead of the third cell against at most 13 cycles of arrival spread and
+0.2 cycles of later lag; a started frame is never underrun. The elaboration check
+``ita_ped_pkg::hold_rate_ok(CFG, BM_RD_LAT, BM_HOLD_GAP)`` requires, for a cut-through
+configuration, cell_period x G / (G - 1) x 40 <= 512 bits with G = ``BM_HOLD_GAP``
+(Edge-switch: 12 x 32 / 31 x 40 = about 495 bits); it would fail for a gap below 16. On Lab-min
+(store-and-forward) no underrun can happen; a hold takes at most one read cycle in 32 from
+the port's throughput. In operation a hold comes only while a table access or a cell write
+waits for a slot under a read of one bank in every cycle (:doc:`bm`, "Read hold"); the
+dispatcher testbench does not drive it yet (see `What was run`_).
 
 ``ita_ped_tx`` checks the rule: inside a frame, whenever its output slice could take a beat,
 the transmit FIFO must not be empty (``a_no_underrun``); an occurrence also toggles a level
@@ -265,8 +307,9 @@ Credits and line rate
   words in the FIFO never exceed its depth (asserted, ``a_credit_bound``), so the FIFO never
   overflows and the read path needs no back-pressure. The credit round trip (return, request,
   at most ``all_ports - 1`` cycles of waiting, read, ``BM_RD_LAT``, editor stage, dispatcher)
-  is at most 16 core cycles on Edge-switch; four words in it are 16 bytes per cycle against
-  the 5 bytes per cycle a port drains. ``eg_words(CFG)`` is two cells, at least four words.
+  is at most 16 core cycles on Edge-switch, 17 with a read hold in it; four words in it are
+  about 15 bytes per cycle against the 5 bytes per cycle a port drains. ``eg_words(CFG)`` is
+  two cells, at least four words.
 * **Descriptor slots.** See :doc:`sch`, "Credits sizing and line rate": a slot returns to
   the scheduler within 13 cycles on Edge-switch, two slots give two frames per 13 cycles,
   and a port takes one 64-byte frame per 12.8 cycles.
@@ -274,7 +317,9 @@ Credits and line rate
 Pipeline and latency
 --------------------
 
-All figures in core cycles, by construction (``BM_RD_LAT`` = 3).
+All figures in core cycles, by construction (``BM_RD_LAT`` = 3). A read hold of the buffer
+manager delays every grant that would have come in its cycle by one cycle (at most one in
+``BM_HOLD_GAP`` = 32 cycles); an idle switch has none.
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +381,9 @@ All figures in core cycles, by construction (``BM_RD_LAT`` = 3).
    * - table access request to response
      - 1
      -
+   * - ``i_rd_hold`` to the cycle without a read on ``o_rd_req``
+     - 1
+     - no grant in the hold cycle (the request register then loads no read)
 
 With the scheduler and the queue manager, the first word of a frame is written into the
 egress FIFO 11 cycles after its enqueue at the queue manager (5 + 6; budget 5 + 4 + 5 + 1 =
@@ -351,7 +399,8 @@ condition, the round robin over ``all_ports`` requests (a 9-bit carry chain on E
 a one-hot select of pointer and read tag, the request and tag registers; in parallel the
 14-bit subtracts of the walk counts go into the context registers under the grant select.
 The arriving pointer enters the request select from BM's response register through one
-2-to-1 multiplexer. The descriptor check (a 14-bit increment and compare) has a stage of its
+2-to-1 multiplexer. BM's read hold comes from a register in BM and masks the round robin's
+requests with one AND gate per port in front of it; it arrives at the start of the cycle. The descriptor check (a 14-bit increment and compare) has a stage of its
 own in the read tag pipeline. The gearbox selects one 64-bit beat of the word (8-to-1 on
 Edge-switch) into the transmit FIFO RAM. None of them holds more than one 14-bit add.
 
@@ -467,13 +516,17 @@ Assertions
 
 ``ita_ped``: response aligned with the read tags (``a_rsp_aligned``) and for the same port
 (``a_rsp_port``), dequeue port in range, read pointer inside the buffer, drop queue never
-overflows, drop event held while busy, grant index matches the grant, and per port
-``a_rd_wait_bound`` (a requesting context is granted within ``all_ports - 1`` cycles, the
-premise of the rate rule; its counters exist in simulation only, under ``ifndef
-SYNTHESIS``). ``ita_ped_rdctx``: descriptor FIFO never overflows (the scheduler's credits),
+overflows, drop event held while busy, grant index matches the grant, no read on ``o_rd_req`` in the
+cycle after a read hold (``a_hold_no_read``), and the premises of the rate rule: per port
+``a_rd_wait_bound`` (a requesting context is granted within ``all_ports - 1`` cycles without
+a hold) and ``a_hold_gap`` (read holds at least ``BM_HOLD_GAP`` cycles apart, a check of the
+buffer manager's side); their counters exist in simulation only, under ``ifndef
+SYNTHESIS``. Elaboration: ``BM_HOLD_GAP`` large enough for the rate rule
+(``hold_rate_ok``). ``ita_ped_rdctx``: descriptor FIFO never overflows (the scheduler's credits),
 grant only with request, pointer arrives only during a walk and never overwrites a waiting
 one, no pointer held while idle, last read in the last cell, read and cell counters agree with
-their flags, word index inside the cell, frame length at most the largest frame. ``ita_ped_edit``: one record out per record in.
+their flags, word index inside the cell, frame length at most the largest frame.
+``ita_ped_edit``: one record out per record in.
 ``ita_ped_disp``: write strobe one-hot, port in range. ``ita_ped_eport``: egress FIFO never
 overflows, credits plus occupancy never exceed the depth, header FIFO never overflows (CPU),
 transmit FIFO depth against the threshold or the largest frame (elaboration).
@@ -485,6 +538,30 @@ stable while not taken, ``tkeep`` full before the last beat. The common cells ad
 
 What was run
 ------------
+
+With the read hold (this revision):
+
+* Lint of the whole design, both tops: ``verilator --lint-only -Wall`` and ``slang``: no
+  finding; ``verible-verilog-format --verify`` on this unit's files: clean. ``make elab``:
+  clean on both configurations.
+* ``make test TB="bmqm ped top"`` (both configurations): the 16 runs of ``TB=ped`` pass
+  (the top-level run ``interrupts`` on Edge-switch fails, the same way with the RTL before
+  the hold, and raises no hold);
+  they do not exercise the hold, because the dispatcher testbench does not drive
+  ``i_rd_hold`` yet (the simulator ties the open input to 0; a change of the bench is
+  requested). In the top-level runs the buffer manager raises the hold on Lab-min (write
+  holds; counted in a copy with a debug counter: 10 in ``random_unicast``, 9 in
+  ``reset_traffic``) and ``a_hold_no_read``, ``a_hold_gap`` and ``a_rd_wait_bound`` hold
+  there; on Edge-switch those runs raise none.
+* In a copy of the dispatcher testbench changed to hold every 32nd cycle (the highest rate
+  the buffer manager allows; not in the repository, not a make target), both configurations:
+  ``linerate`` on Edge-switch sent 4,000 beats in 4,000 port cycles on each of the eight
+  ports with the assertions on (no underrun), and every run but ``smoke`` passed; ``smoke``
+  failed only its idle-latency figures (dequeue response to first read 2 instead of 1,
+  next-cell loop 5 instead of 4 where a hold fell into the measurement), which the chapter
+  states for a switch without holds.
+
+Earlier revisions (before the read hold; not repeated since, except as stated above):
 
 * Lint of the whole design, both tops: ``verilator --lint-only -Wall`` and ``slang``: no
   finding in this unit's files; ``verible-verilog-format --verify``: clean.

@@ -90,7 +90,15 @@ What the bench plays
   cycles (10 % by default) and random one-cycle pauses per context. ``free`` is set on the
   last read of each cell, and ``last`` on the frame's final read only (the shared package:
   "final read of the frame"). The next cell of a frame comes from ``o_rd_rsp.next`` of a read
-  of the cell before (not meaningful for a read of the frame's last cell).
+  of the cell before (not meaningful for a read of the frame's last cell). It honours BM's
+  read hold as the editor does (chapter "Packet editor and dispatcher (PED)", Function, read
+  hold): in the cycle after a cycle with ``o_rd_hold`` high it issues no read, neither a
+  regular nor a repeated one, and the read that was due waits (the round robin does not
+  move). It checks that every hold is a one-cycle pulse, known (not X), and at least 32
+  cycles after the previous one (chapter "Buffer manager (BM)", Read hold, Spacing), and the
+  bench top asserts that no read request comes in the cycle after a hold
+  (``a_hold_no_read``). The summary prints the holds, the least gap between two and the
+  cycles in which a hold held a read back.
 * **Editor drop events.** A ``DROP_TX_DISABLED`` event on ``i_evt_drop_ped`` now and then
   (3 % of cycles by default), held while ``o_evt_drop_ped_busy`` is high.
 * **Table-access master.** One access at a time: a one-cycle request with a new tag, then
@@ -211,7 +219,8 @@ Runs
 ~~~~
 
 The plusargs are ``+test``, ``+seed`` and ``+frames``. The same arguments run on every
-configuration of the target. Every run ends in the same way:
+configuration of the target, except the frame count of ``random`` (below). Every run ends in
+the same way:
 
 * drain: every placed frame admitted, dequeued and read back;
 * leak check: ``TBL_BM_STATUS`` read once the walker is done, every cell back in its bank
@@ -258,7 +267,10 @@ configuration of the target. Every run ends in the same way:
      - every directed sample taken (8, one per lane, one per lane but 0, 4); queue,
        descriptor and cell table reads while frames are in flight
    * - ``random``
-     - bmqm, 7, 2,000; bmqm_pd, 19, 1,000
+     - bmqm, 7, 2,000 on Lab-min and 3,000 on Edge-switch; bmqm_pd, 19, 1,000. With the
+       read hold honoured, 2,000 frames on Edge-switch missed the goal "same-cycle enqueue
+       and dequeue on an empty and a one-packet queue" (no case on a one-packet queue, the
+       read timing having moved), so that run is longer; the goal is unchanged
      - Phases of 250 frames, each with new values of:
 
        * core-bus gaps (0/2/10/40 %) and word sharing (0-100 %);
@@ -367,18 +379,18 @@ configuration of the target. Every run ends in the same way:
      - bmqm, 29, -
      - Scheduler and regular reads stopped; one frame (60-192 bytes) enqueued to a locked
        queue, whose first cell the dispatcher model then reads, without ``free``, in every
-       cycle. Four rounds: the reads pause for 4 cycles (the read queue empties) and go on in
-       every cycle; table read A of that cell must be answered within 20 cycles of its
-       request (16 cycles of wait, the claim, the response two cycles after the service, the
-       request's capture); table read B of the same cell follows right after A's answer,
-       while the read queue holds the read that A's claim displaced and the reads go on, and
-       must be answered within 20 cycles too. The reads stop after 400 cycles, so that an
-       access that did not claim is answered and the run ends. Both answers must carry the
-       frame's bytes.
-     - four rounds; a claim seen by the probe. The run fails on both configurations: A is
-       answered after 19 cycles, B not before the reads stop (403 cycles), since the queued
-       read goes before the claim and the queue is refilled in every cycle (known failure,
-       reported to the buffer manager's owner)
+       cycle except the cycle after a read hold. Four rounds: the reads pause for 4 cycles
+       (the read queue empties) and go on in every cycle; table read A of that cell must be
+       answered within 19 cycles of its request (chapter "Buffer manager (BM)", Pipeline and
+       latency, and Read hold, Bounds: ``BM_TA_WAIT`` + 3, the claim finds its slot); table
+       read B of the same cell follows right after A's answer, while the read queue holds the
+       read that A's claim displaced and the reads go on, so it needs the read hold: it must
+       be answered within 22 cycles (same sections: served in r+20 with the hold, the
+       response two cycles later) and a hold must come while it waits. B's hold comes more
+       than 32 cycles after the previous round's, so the gap does not delay it (the 53-cycle
+       bound is not exercised). The reads stop after 400 cycles, so that an access that did
+       not claim is answered and the run ends. Both answers must carry the frame's bytes.
+     - four rounds; a claim seen by the probe; a read hold during B in every round
 
 Not covered
 ~~~~~~~~~~~
@@ -390,6 +402,12 @@ Not covered
   idle buffer (``smoke``) and read beside the traffic; only the answer is checked.
 * The ``TBL_BM_CELL`` claim against a waiting write: the probe checks it whenever it
   happens, but only the claims against reads (``bank``, ``claim``) are goals.
+* Read hold: only its spacing, its pulse shape and the dispatcher model's side (no read after
+  it) are checked in every run, and the ``claim`` run's bound with it. Not measured: a held
+  write's wait against its bound (19 cycles from its first held cycle, 50 while the gap
+  runs), the link read's 21 cycles with the hold, and the 53-cycle bound of an access whose
+  hold waits for the gap. A hold that BM raises without need is not detected. The outcome
+  assertions inside ``ita_bm_hold`` run in every run but are the design's own.
 * Table writes of cells and link entries under traffic.
 * BM throughput (one word per cycle with valid held high), and the last-word-to-enqueue
   latency while a write is held back. The latencies are measured on an idle pair only.
@@ -455,6 +473,16 @@ What the bench plays
   ``last``, and the link entry (random for the last cell). A freed cell returns to the pool
   1-31 cycles later, so cells are reused in new places. The cells of a multicast frame return
   after the final read of its last copy.
+
+  The model also drives ``i_rd_hold``: a one-cycle pulse, driven with the read response for
+  the whole cycle as BM's register output is, in a cycle chosen at random
+  (``+hold_pct``: that percent per cycle once the gap allows, 10 by default) and never
+  within 32 cycles of the previous hold (chapter "Buffer manager (BM)", Read hold, Spacing).
+  A read request in the cycle after a hold is an error (dispatcher chapter, Function, read
+  hold), checked by the model per cycle and by an assertion in the bench top
+  (``a_hold_no_read``). The unit is built with ``BM_HOLD_GAP`` = 32. Holds stop during a
+  core reset. Every run with holds requires some while frames are being read; the summary
+  prints the holds, those while frames were read and the violations.
 * **Control unit.** The transmit enables, flipped at random by the tests that ask for it,
   and a table-access master. ``TBL_PED_NHOP`` must be answered one cycle after the request,
   with its tag, ``err`` = 1 and zero data. A request for any other table id must get no
@@ -549,6 +577,9 @@ ctrl domain for 4 of its cycles, the core for 8 cycles.
 Runs
 ~~~~
 
+Every run except ``smoke`` drives read holds (10 % per cycle once the gap allows, unless the
+run says otherwise) and has the goal "read holds while frames are read" besides those listed.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 14 48 26
@@ -576,7 +607,8 @@ Runs
        discarded frame per MAC port. Then 150 random frames with
        ``tready`` 70 %, pause toggling, merge busy 20 % and a dequeue rate of 50 %. Each
        latency prints a LATENCY line with the measured minimum and maximum against the
-       chapter's figure; no sample is an error.
+       chapter's figure; no sample is an error. No read hold in this run: the chapter's idle
+       figures are for a switch without holds.
      - three idle-latency frames on every port; next-cell loop samples (and same-cell
        samples on Lab-min); the final-read-to-next-frame pair on every port, sent, and on
        every MAC port, discarded; at least three loads into an idle context per port
@@ -603,7 +635,8 @@ Runs
        clock
      - as ``random``
    * - ``linerate``
-     - seed 4, 40 frames
+     - seed 4, 40 frames, ``+hold_pct=75`` (read holds in most cycles the 32-cycle gap
+       allows, near the highest rate)
      - MACs always ready, no pause, no multicast or bad counts.
 
        * Phase 1: 64-byte frames on every port, topped up to 3 pending per port. After 600 core
@@ -613,7 +646,11 @@ Runs
          cannot be sustained there.
        * Phase 2: largest frames on every port, 40 in all, with port 0 disabled, so its
          discarded frames compete for the read slots. No started frame may be underrun.
-     - the window complete on every MAC port; discarded frames; no underrun
+
+       Both phases run with the read holds, so the window and the no-underrun check include
+       the read cycles the holds take (the chapter's rate rule counts one lost read in 32).
+     - the window complete on every MAC port; discarded frames; no underrun; read holds
+       while frames are read
    * - ``txdis``
      - seed 5, 500 frames
      - ``tready`` 80 %, pause toggling, merge busy 50 %, and each MAC port's enable flipped
@@ -694,10 +731,10 @@ What was run for this chapter
 -----------------------------
 
 ``make test TB="bmqm bmqm_pd ped"`` (both configurations of each target) ran on the benches
-as described: 32 of 34 runs passed. ``claim`` fails on both configurations (Edge-switch and
-Lab-min): table read A is answered 19 cycles after its request, table read B after 403,
-when the bench's read stream stops (see the ``claim`` row; known failure). Figures printed
-by these runs:
+as described, with the read hold honoured by the BM/QM bench's dispatcher model and driven
+by the dispatcher bench's buffer model: 34 of 34 runs passed, ``claim`` among them on both
+configurations (table read A answered 19 cycles after its request, B 22, one read hold during
+B, in every round). Figures printed by these runs:
 
 * every LATENCY line of both benches matched the chapters' figures, among them
   ``i_tx_pause`` to ``o_pause`` 2 core cycles (minimum and maximum) in every run with pause
@@ -705,10 +742,12 @@ by these runs:
 * ``exhaust``: 4 frames exhausted in the middle, seen through ``TBL_BM_STATUS``, on each
   configuration;
 * ``ped`` ``reset`` and ``reset_min``: every frame in progress at a core reset ended with
-  the abort beat (8 to 22 per run), none completed, no next frame's first beat was seen
+  the abort beat (10 to 18 per run), none completed, no next frame's first beat was seen
   behind one;
-* ``linerate`` on Lab-min: a beat in 67.6 to 67.7 % of the tx_clk cycles of the window on
-  each MAC port; this is a report, not a target. On Edge-switch every tx_clk cycle of the
-  window carried a beat on all eight MAC ports.
+* ``linerate`` (with read holds near the highest rate): on Lab-min a beat in 65.1 % of the
+  tx_clk cycles of the window on each MAC port; this is a report, not a target. On
+  Edge-switch every tx_clk cycle of the window carried a beat on all eight MAC ports;
+* no read request came in the cycle after a read hold in any run of either bench, and no
+  underrun.
 
 Not run for this chapter: coverage measurement, any seed other than the registered ones.

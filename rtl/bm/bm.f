@@ -6,4 +6,5 @@ ita_bm_rd.sv
 ita_bm_admit.sv
 ita_bm_walk.sv
 ita_bm_ta.sv
+ita_bm_hold.sv
 ita_bm.sv

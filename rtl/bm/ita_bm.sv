@@ -14,7 +14,9 @@
 // Handshakes: i_vld/o_rdy (registered ready, two-entry input slice); i_desc_vld without
 // ready, at most DESC_CREDITS outstanding (o_res_credit returns one); i_rd_req one per cycle
 // without ready; o_enq without ready (QM takes one per cycle); i_evt_drop_ped held by PED
-// while o_evt_drop_ped_busy.
+// while o_evt_drop_ped_busy. o_rd_hold (a one-cycle pulse, at least BM_HOLD_GAP cycles apart)
+// asks the editor for a cycle without a read: no i_rd_req.vld in the cycle after it (the
+// editor asserts it; a read that comes anyway is served, and the claim waits as without it).
 module ita_bm
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -40,6 +42,7 @@ module ita_bm
     input  cell_rd_req_t                  i_rd_req,
     output cell_rd_rsp_t                  o_rd_rsp,
     output logic         [CFG.CORE_W-1:0] o_rd_data,
+    output logic                          o_rd_hold,
     // Table access
     input  ta_req_t                       i_ta_req,
     output ta_rsp_t                       o_ta_rsp,
@@ -153,6 +156,8 @@ module ita_bm
   logic          [            CPW-1:0] tl_waddr;
   logic          [            CPW-1:0] tl_wdata;
   logic                                t_stall;
+  logic                                t_hold_cell;
+  logic                                t_hold_link;
   bm_ta_status_t                       status;
 
   // Frame records, descriptors, walk queue
@@ -551,7 +556,25 @@ module ita_bm
       .o_l_waddr   (tl_waddr),
       .o_l_wdata   (tl_wdata),
       .o_stall     (t_stall),
+      .o_hold_cell (t_hold_cell),
+      .o_hold_link (t_hold_link),
       .i_status    (status)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Read hold: a claiming access that the cell reads keep from its slot asks the editor for
+  // one cycle without a read
+  // ---------------------------------------------------------------------------------------
+  ita_bm_hold u_hold (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_hold_cell(t_hold_cell),
+      .i_hold_link(t_hold_link),
+      .i_w_req    (w_req),
+      .i_w_go     (w_go),
+      .i_t_go     (t_go),
+      .i_rd_vld   (i_rd_req.vld),
+      .o_rd_hold  (o_rd_hold)
   );
 
   // ---------------------------------------------------------------------------------------

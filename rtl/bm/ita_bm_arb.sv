@@ -11,7 +11,9 @@
 //      with more free cells when both qualify; a further word of a cell goes to its bank;
 //   5. a table access in a bank left idle.
 // A write that does not go is held; it wins the next cycle over a new read (not over the
-// queued read), so a write waits while the read queue stays occupied by reads to its bank.
+// queued read). While a read of one bank comes every cycle the queue stays occupied and that
+// bank is never free: a claiming table access and a long-held write get it through the read
+// hold (ita_bm_hold), which empties the queue for one cycle.
 // Latency: combinational; one flop (the write was held).
 module ita_bm_arb (
     input  logic       i_clk,

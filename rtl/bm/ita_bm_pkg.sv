@@ -12,6 +12,11 @@ package ita_bm_pkg;
   localparam int unsigned BM_RD_LAT = 3;
   // Cycles a table access waits for an idle slot before it claims one.
   localparam int unsigned BM_TA_WAIT = 16;
+  // Cycles in a row a cell write is held back before it asks for the read hold.
+  localparam int unsigned BM_W_WAIT = 16;
+  // Cycles from one read hold (o_rd_hold) to the next, at least: the editor loses at most one
+  // cell read cycle in any BM_HOLD_GAP cycles (its rate rule depends on it).
+  localparam int unsigned BM_HOLD_GAP = 32;
   // Entries of the queue of dropped frames waiting for their cells to be freed.
   localparam int unsigned BM_WALK_D = 16;
   // Width of the table-access RAM slices of a buffer cell.

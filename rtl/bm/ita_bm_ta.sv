@@ -10,8 +10,11 @@
 //   TBL_BM_STATUS index 0: read only.
 // After BM_TA_WAIT cycles a pending access claims its slot: a cell access goes before the
 // write and pushes a new cell read into the read queue, a link write stalls the cell writer
-// for a cycle. A link read has no way to stall the cell read requests: it waits for a cycle
-// without one. An index out of range or a write to TBL_BM_STATUS answers with err = 1.
+// for a cycle. Where a cell read takes the slot even so (a cell access whose bank the queued
+// read takes, a link read beside a cell read request), the access asks for the read hold
+// (o_hold_cell, o_hold_link; ita_bm_hold): the editor then leaves out one read, and the slot
+// comes one (link read) or two (cell access) cycles after the hold. An index out of range or
+// a write to TBL_BM_STATUS answers with err = 1.
 // Latency: response two cycles after the access is served.
 module ita_bm_ta
   import ita_cfg_pkg::*;
@@ -45,6 +48,9 @@ module ita_bm_ta
     output logic          [        cptr_w(CFG)-1:0] o_l_waddr,
     output logic          [        cptr_w(CFG)-1:0] o_l_wdata,
     output logic                                    o_stall,          // claim the link write port
+    // Read hold requests: a claiming access that a cell read keeps from its slot
+    output logic                                    o_hold_cell,
+    output logic                                    o_hold_link,
     // Status
     input  bm_ta_status_t                           i_status
 );
@@ -144,6 +150,11 @@ module ita_bm_ta
   assign o_l_waddr = link_idx;
   assign o_l_wdata = req_r.wdata[CPW-1:0];
   assign o_stall   = pend_r && is_link && !bad && req_r.wr && urgent;
+
+  // A claiming cell access is refused only by the queued read on its bank (the arbiter puts
+  // it before everything else), a claiming link read only by a cell read request.
+  assign o_hold_cell = o_t_req && urgent && !i_t_go;
+  assign o_hold_link = pend_r && is_link && !bad && !req_r.wr && urgent && !i_l_rd_free;
 
   always_comb begin
     serve = 1'b0;

@@ -13,8 +13,8 @@
 // dispatcher 1: the first word's write strobe into the egress FIFO is 3 + BM_RD_LAT cycles
 // after the dequeue response (6 with BM_RD_LAT = 3).
 // Handshakes: no ready towards QM (the scheduler's credits bound the descriptors) or BM (one
-// read per cycle at most); tready back-pressure on every egress stream; o_evt_drop is held
-// while i_evt_drop_busy.
+// read per cycle at most); BM's i_rd_hold: no read granted in that cycle, none on o_rd_req
+// the next; tready back-pressure on every egress stream; o_evt_drop held while busy.
 // Resets: i_rst_n (core), i_tx_rst_n (per MAC port), i_ctrl_rst_n are the synchronous resets
 // of their domains; any of them may be asserted at any time.
 module ita_ped
@@ -26,6 +26,9 @@ module ita_ped
     // Cycles from o_rd_req to i_rd_rsp / i_rd_data: BM's ita_bm_pkg::BM_RD_LAT, which the top
     // passes in
     parameter int unsigned BM_RD_LAT = 3,
+    // Cycles from one BM read hold (i_rd_hold) to the next, at least: BM's
+    // ita_bm_pkg::BM_HOLD_GAP (the rate rule counts one lost read cycle per hold)
+    parameter int unsigned BM_HOLD_GAP = 32,
     localparam int unsigned NP = all_ports(CFG),
     localparam int unsigned NM = CFG.NPORTS
 ) (
@@ -41,6 +44,8 @@ module ita_ped
     output cell_rd_req_t                        o_rd_req,
     input  cell_rd_rsp_t                        i_rd_rsp,
     input  logic         [CFG.CORE_W-1:0]       i_rd_data,
+    // BM asks for a cycle without a read (pulse): no grant in this cycle
+    input  logic                                i_rd_hold,
     // Transmit enable per MAC port (CTL register)
     input  logic         [        NM-1:0]       i_tx_enable,
     // Table access
@@ -75,6 +80,9 @@ module ita_ped
 
   localparam int unsigned PIW = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned LAT = BM_RD_LAT;
+  localparam bit CUT = cut_through(CFG, BM_RD_LAT);
+  localparam bit RATE_OK = hold_rate_ok(CFG, BM_RD_LAT, BM_HOLD_GAP);
+  localparam bit HOLD_OK = (BM_HOLD_GAP >= 2) && (!CUT || RATE_OK);
 
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_ped: configuration CFG fails cfg_check");
@@ -84,6 +92,10 @@ module ita_ped
   end
   if (words_per_cell(CFG) > 4) begin : g_wpc_error
     $error("ita_ped: at most four core words per cell (cell_rd_req_t.word)");
+  end
+  // A cut-through port must stay ahead of its MAC with one read cycle lost per hold.
+  if (!HOLD_OK) begin : g_hold_error
+    $error("ita_ped: BM_HOLD_GAP too small for the rate rule");
   end
 
   // -----------------------------------------------------------------------------------------
@@ -140,15 +152,21 @@ module ita_ped
   end
 
   // -----------------------------------------------------------------------------------------
-  // Cell read arbitration: one read per cycle, round robin over the ports that can read
+  // Cell read arbitration: one read per cycle, round robin over the ports that can read. In a
+  // cycle of BM's read hold no context takes part: nothing is granted, so o_rd_req carries no
+  // read in the next cycle, and the round robin keeps its turn.
   // -----------------------------------------------------------------------------------------
+  logic [NP-1:0] arb_req;
+
+  assign arb_req = i_rd_hold ? '0 : req;
+
   ita_rr_arb #(
       .N (NP),
       .IW(PIW)
   ) u_rd_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (req),
+      .i_req    (arb_req),
       .i_take   (1'b1),
       .o_gnt    (gnt),
       .o_gnt_idx(gnt_idx),
@@ -450,28 +468,51 @@ module ita_ped
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_vld |-> gnt[gnt_idx])
   else $error("ita_ped: grant index and grant vector disagree");
 
-  // The premise of the rate rule: a context that requests is granted within all_ports - 1
-  // cycles (the round robin lets every other context go at most once before it). Counters for
-  // the assertion only: simulation keeps them, synthesis has no use for them.
+  // BM's read hold: no read goes to BM in the next cycle.
+  a_hold_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_hold |=> !o_rd_req.vld)
+  else $error("ita_ped: cell read issued in the cycle after BM's read hold");
+
+  // The premises of the rate rule: a context that requests is granted within all_ports - 1
+  // cycles without a hold (the round robin lets every other context go at most once before
+  // it, and a hold cycle moves nobody's turn), and holds come at least BM_HOLD_GAP cycles
+  // apart. Counters for the assertions only: simulation keeps them, synthesis has no use for
+  // them.
 `ifndef SYNTHESIS
-  logic [7:0] wait_sh_r[NP];
+  logic        [7:0] wait_sh_r  [NP];
+  int unsigned       since_sh_r;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned p = 0; p < NP; p++) begin
       if (!i_rst_n || !req[p] || gnt[p]) begin
         wait_sh_r[p] <= '0;
-      end else begin
+      end else if (!i_rd_hold) begin
         wait_sh_r[p] <= wait_sh_r[p] + 8'd1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_sh_r <= BM_HOLD_GAP;
+    end else if (i_rd_hold) begin
+      since_sh_r <= 1;
+    end else if (since_sh_r < BM_HOLD_GAP) begin
+      since_sh_r <= since_sh_r + 1;
     end
   end
 
   for (genvar p = 0; p < NP; p++) begin : g_wait_check
     a_rd_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req[p] && !gnt[p] |-> (32'(wait_sh_r[p]) < NP - 1))
+        req[p] && !gnt[p] && !i_rd_hold |-> (32'(wait_sh_r[p]) < NP - 1))
     else $error("ita_ped: read request of port %0d waited %0d cycles", p, wait_sh_r[p]);
   end
+
+  a_hold_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_hold |-> (since_sh_r >= BM_HOLD_GAP))
+  else $error("ita_ped: BM read hold %0d cycles after the previous one", since_sh_r);
 `endif
 
 endmodule : ita_ped

@@ -3,7 +3,8 @@
 // Rate rule. A started frame must reach its MAC at no less than line rate. A port's read
 // context has one cell read in flight per frame walk (the next-cell pointer returns with each
 // read), and the cell reads of all ports share one slot per cycle in round robin, so a port
-// waits at most cell_period() cycles per cell. Where that covers the line rate (64 bits per
+// waits at most cell_period() cycles per cell, plus one per BM read hold (at most one in
+// BM_HOLD_GAP cycles, hold_rate_ok()). Where that covers the line rate (64 bits per
 // tx_clk cycle, 40 bits per core cycle) the transmit FIFO starts a frame once CT_START_BEATS
 // beats are in (cut-through); where it does not (Lab-min: 128-bit core), the transmit FIFO
 // holds a whole frame and starts it only when it is complete (store-and-forward).
@@ -44,6 +45,13 @@ package ita_ped_pkg;
 
   function automatic bit cut_through(cfg_t c, int unsigned rd_lat);
     return cell_period(c, rd_lat) * PORT_BITS_PER_CYCLE <= CELL_B * 8;
+  endfunction
+
+  // The rate with BM's read hold: one cycle without a read in every hold_gap cycles at most
+  // stretches the cell period by hold_gap / (hold_gap - 1) on average; a cut-through port must
+  // still be fed faster than its line rate.
+  function automatic bit hold_rate_ok(cfg_t c, int unsigned rd_lat, int unsigned hold_gap);
+    return cell_period(c, rd_lat) * hold_gap * PORT_BITS_PER_CYCLE <= CELL_B * 8 * (hold_gap - 1);
   endfunction
 
   // Address width of a port's transmit FIFO: cut-through CT_TX_AW; store-and-forward the

@@ -9,6 +9,7 @@
 // be asserted and released in any order.
 // Handshakes: ingress MAC streams have no tready (a receive MAC cannot be stalled); egress,
 // CPU and AXI4-Lite streams are valid/ready.
+// Latency: each unit's header gives its own; the top adds no register between the units.
 module ita_esw
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -188,6 +189,7 @@ module ita_esw
   cell_rd_req_t                    rd_req;
   cell_rd_rsp_t                    rd_rsp;
   logic          [ CFG.CORE_W-1:0] rd_data;
+  logic                            rd_hold;
   // Events
   evt_bus_t                        evt;
   cnt_evt_t                        ped_evt_drop;
@@ -406,6 +408,7 @@ module ita_esw
       .i_rd_req           (rd_req),
       .o_rd_rsp           (rd_rsp),
       .o_rd_data          (rd_data),
+      .o_rd_hold          (rd_hold),
       .i_ta_req           (ta_req),
       .o_ta_rsp           (bm_ta_rsp),
       .o_evt_qdrop        (evt.qdrop),
@@ -458,8 +461,9 @@ module ita_esw
   // PED: dispatcher, egress FIFOs, crossings into the MAC and control clocks
   // -----------------------------------------------------------------------------------------
   ita_ped #(
-      .CFG      (CFG),
-      .BM_RD_LAT(BM_RD_LAT)
+      .CFG        (CFG),
+      .BM_RD_LAT  (BM_RD_LAT),
+      .BM_HOLD_GAP(ita_bm_pkg::BM_HOLD_GAP)
   ) u_ped (
       .i_clk          (i_core_clk),
       .i_rst_n        (core_rst_n),
@@ -469,6 +473,7 @@ module ita_esw
       .o_rd_req       (rd_req),
       .i_rd_rsp       (rd_rsp),
       .i_rd_data      (rd_data),
+      .i_rd_hold      (rd_hold),
       .i_tx_enable    (tx_enable),
       .i_ta_req       (ta_req),
       .o_ta_rsp       (ped_ta_rsp),
@@ -508,5 +513,24 @@ module ita_esw
       .o_ta_rsp   (obs_ta_rsp),
       .o_init_done(obs_init_done)
   );
+
+  // -----------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------
+  // The responses are ORed: at most one unit may answer in a cycle.
+  a_ta_rsp_onehot :
+  assert property (@(posedge i_core_clk) disable iff (!core_rst_n) $onehot0(
+      {
+        ing_ta_rsp.vld,
+        rsv_ta_rsp.vld,
+        em_ta_rsp.vld,
+        bm_ta_rsp.vld,
+        qm_ta_rsp.vld,
+        sch_ta_rsp.vld,
+        ped_ta_rsp.vld,
+        obs_ta_rsp.vld
+      }
+  ))
+  else $error("ita_esw: more than one unit answered a table access in one cycle");
 
 endmodule : ita_esw

@@ -5,7 +5,11 @@
 // of a frame comes from the response of a read of the previous one (o_rd_rsp.next, not
 // meaningful for a read of the frame's last cell). Every response must come the chapter's
 // cell read latency (3) cycles after its request; the words are put back together and each
-// frame is compared byte for byte with what was sent.
+// frame is compared byte for byte with what was sent. BM's read hold (o_rd_hold) is honoured
+// as the editor does (chapter "Packet editor and dispatcher", Read hold): in the cycle after a
+// hold no read is issued (the read waits, the round robin does not move); the model checks
+// that each hold is a one-cycle pulse at least 32 cycles after the previous one ("Buffer
+// manager", Read hold, Spacing) and that it drove no read after a hold.
 class ita_bmqm_disp;
   // One read in flight.
   typedef struct {
@@ -48,6 +52,12 @@ class ita_bmqm_disp;
   int unsigned errors = 0;
   int unsigned lat_min = 1000;
   int unsigned lat_max = 0;
+  int unsigned n_hold = 0;  // read holds seen
+  int unsigned n_hold_skip = 0;  // cycles after a hold in which a read was ready but not issued
+  int unsigned hold_gap_min = 0;  // least cycles from one hold to the next (0: fewer than two)
+  local bit hold_prev = 0;  // o_rd_hold was high in the previous cycle
+  local bit hold_seen = 0;
+  local longint t_hold = 0;
 
   function new(virtual ita_tb_bmqm_if vif, int unsigned nbytes, int unsigned nports,
                int unsigned rd_lat);
@@ -207,9 +217,40 @@ class ita_bmqm_disp;
     end
   endfunction
 
+  // The hold of this cycle: returns 1 when the previous cycle had a hold (no read now).
+  local function bit hold_step();
+    bit skip;
+    skip = hold_prev;
+    if (!vif.rst_n) begin
+      hold_prev = 0;
+      hold_seen = 0;
+      return 0;
+    end
+    hold_prev = (vif.rd_hold === 1'b1);
+    if (vif.rd_hold !== 1'b0 && vif.rd_hold !== 1'b1) error("o_rd_hold is unknown");
+    if (hold_prev) begin
+      if (skip) error("o_rd_hold high in two cycles in a row");
+      else if (hold_seen && (vif.cyc - t_hold < longint'(SPEC_HOLD_GAP))) begin
+        error($sformatf(
+              "read hold %0d cycles after the previous one (at least %0d)",
+              vif.cyc - t_hold,
+              SPEC_HOLD_GAP
+              ));
+      end
+      if (hold_seen && ((hold_gap_min == 0) || (vif.cyc - t_hold < longint'(hold_gap_min)))) begin
+        hold_gap_min = int'(vif.cyc - t_hold);
+      end
+      hold_seen = 1;
+      t_hold    = vif.cyc;
+      n_hold++;
+    end
+    return skip;
+  endfunction
+
   // No read this cycle (the fields carry garbage).
   function void drive_idle();
     cell_rd_req_t req;
+    void'(hold_step());
     req = cell_rd_req_t'($bits(cell_rd_req_t)'($urandom));
     req.vld = 1'b0;
     vif.rd_req <= req;
@@ -242,9 +283,17 @@ class ita_bmqm_disp;
     rd_t           r;
     ita_bmqm_frame f;
     cell_rd_req_t  req;
+    bit            skip;
+    skip = hold_step();
     req = cell_rd_req_t'($bits(cell_rd_req_t)'($urandom));
     req.vld = 1'b0;
     found = 0;
+    if (skip) begin
+      // The cycle after a hold: nothing is issued; the read that was due waits.
+      if (vif.rst_n && ((hammer_f != null) || (!stall && !idle()))) n_hold_skip++;
+      vif.rd_req <= req;
+      return;
+    end
     if (vif.rst_n && (hammer_f != null) && ($urandom_range(0, 99) < hammer_pct)) begin
       r.f          = hammer_f;
       r.k          = 0;

@@ -350,6 +350,8 @@ class ita_bmqm_env;
     $display("%0d count-rule checks, %0d further words, %0d table accesses that took a bank",
              vif.pr_pref, vif.pr_words, vif.pr_ta_claims);
     $display("SUMMARY repeated reads of one cell (bank hammer): %0d", disp.n_hammer);
+    $display("SUMMARY read holds %0d (least gap %0d cycles), %0d cycles after one held a read back",
+             disp.n_hold, disp.hold_gap_min, disp.n_hold_skip);
     $display("SUMMARY bank probe violations: %0d", vif.pr_err);
     lat_line("cell read request to response", disp.n_reads, disp.lat_min, disp.lat_max, SPEC_RD_LAT,
              1);

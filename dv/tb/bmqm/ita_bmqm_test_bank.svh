@@ -4,13 +4,15 @@
 // enqueued frame again and again (no free), so that bank is read in most cycles. New cells go
 // to the other bank until it has no free cell; then every new cell must go to the read bank,
 // is held back by a read, wins the next cycle over the new read (which is queued) and waits
-// behind queued reads. A window with a read in every cycle follows: the write waits for as
-// long as the reads go on, then completes. Once every frame is written, the reads go on in
-// every cycle and a TBL_BM_CELL read of the read cell finds no idle slot of its bank: after
-// its wait it claims the bank (the probe checks the wait and counts the claim; the bench
-// checks the data). The probe checks every cycle; the bench checks the repeated read's data
-// and link entry, and, after the load, the frames byte for byte and that every cell and
-// descriptor is back. A random run with table reads beside it ends the test.
+// behind queued reads. A window with a read in every cycle follows: a write held back 16
+// cycles in a row raises the read hold and goes two cycles after it ("Buffer manager", Read
+// hold; the bound on the held write's wait is not measured here). Once every frame is
+// written, the reads go on in every cycle and a TBL_BM_CELL read of the read cell finds no
+// idle slot of its bank: after its wait it claims the bank (the probe checks the wait and
+// counts the claim; the bench checks the data). The probe checks every cycle; the bench
+// checks the repeated read's data and link entry, and, after the load, the frames byte for
+// byte and that every cell and descriptor is back. A random run with table reads beside it
+// ends the test.
 class ita_bmqm_test_bank extends ita_bmqm_test_base;
   int unsigned n_rounds = 0;
   int unsigned n_claims = 0;  // directed table reads that the probe saw claim the bank

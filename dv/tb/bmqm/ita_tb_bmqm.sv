@@ -51,6 +51,7 @@ module ita_tb_bmqm;
       .i_rd_req           (vif.rd_req),
       .o_rd_rsp           (vif.rd_rsp),
       .o_rd_data          (rd_data),
+      .o_rd_hold          (vif.rd_hold),
       .i_ta_req           (vif.ta_req),
       .o_ta_rsp           (vif.bm_ta_rsp),
       .o_evt_qdrop        (vif.evt_qdrop),
@@ -191,4 +192,11 @@ module ita_tb_bmqm;
       $fatal(1, "test failed");
     end
   end
+
+  // The bench plays the editor, which honours BM's read hold (chapters "Buffer manager", Read
+  // hold, and "Packet editor and dispatcher", Read hold): no cell read request in the cycle
+  // after a cycle with o_rd_hold high.
+  a_hold_no_read :
+  assert property (@(posedge clk) disable iff (!vif.rst_n) vif.rd_hold |=> !vif.rd_req.vld)
+  else $error("cell read request in the cycle after a read hold");
 endmodule : ita_tb_bmqm

@@ -32,6 +32,7 @@ interface ita_tb_bmqm_if (
   cell_rd_req_t                    rd_req;
   cell_rd_rsp_t                    rd_rsp;
   logic         [8*MAX_CORE_B-1:0] rd_data;
+  logic                            rd_hold;  // BM's read hold: no cell read in the next cycle
   // Table access
   ta_req_t                         ta_req;
   ta_rsp_t                         bm_ta_rsp;

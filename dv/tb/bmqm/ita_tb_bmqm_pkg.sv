@@ -22,11 +22,13 @@ package ita_tb_bmqm_pkg;
   // cell read latency 3 ("Buffer manager", Interfaces; "Interfaces between units"), dequeue
   // latency 2 ("Queue manager", Pipeline and latency), a table access claims its bank after
   // 16 cycles ("Buffer manager", Hazards), descriptor to enqueue 2 ("Buffer manager",
-  // Pipeline and latency).
+  // Pipeline and latency), at least 32 cycles from one read hold to the next ("Buffer manager",
+  // Read hold, Spacing).
   localparam int unsigned SPEC_RD_LAT = 3;
   localparam int unsigned SPEC_DEQ_LAT = 2;
   localparam int unsigned SPEC_TA_WAIT = 16;
   localparam int unsigned SPEC_D2E_LAT = 2;
+  localparam int unsigned SPEC_HOLD_GAP = 32;
 
   typedef class ita_bmqm_sb;
   typedef class ita_bmqm_res;

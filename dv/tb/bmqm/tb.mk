@@ -8,15 +8,19 @@ bmqm_FILES := -F rtl/pkg/pkg.f -F rtl/common/common.f -F rtl/bm/bm.f -F rtl/qm/q
 bmqm_CFGS := edge lab
 bmqm_RUNS := smoke random sameq exhaust errors reset bank claim
 bmqm_ARGS_smoke := +test=smoke +seed=1 +frames=300
-bmqm_ARGS_random := +test=random +seed=7 +frames=2000
+bmqm_ARGS_random := +test=random +seed=7
+bmqm_ARGS_random_lab := +frames=2000
+# Edge-switch needs more frames since the dispatcher model honours the read hold (its read
+# timing moved): with 2,000 it missed the goal "same-cycle enqueue and dequeue on an empty and
+# a one-packet queue" (no case on a one-packet queue).
+bmqm_ARGS_random_edge := +frames=3000
 bmqm_ARGS_sameq := +test=sameq +seed=3 +frames=6
 bmqm_ARGS_exhaust := +test=exhaust +seed=5 +frames=600
 bmqm_ARGS_errors := +test=errors +seed=11 +frames=800
 bmqm_ARGS_reset := +test=reset +seed=13 +frames=400
 bmqm_ARGS_bank := +test=bank +seed=23 +frames=300
-# A table cell read under a read of its bank in every cycle, before and after a claim. Fails on
-# both configurations (known issue): the read after a claim is not served while the reads go
-# on (test plan, buffer-manager chapter, run claim).
+# A table cell read under a read of its bank in every cycle, before and after a claim; the read
+# after a claim needs BM's read hold (test plan, buffer-manager chapter, run claim).
 bmqm_ARGS_claim := +test=claim +seed=29 +frames=0
 bmqm_VFLAGS := -Wno-fatal
 

@@ -7,6 +7,11 @@
 // cycles later with the word, the request's port and last flag and the cell's link entry
 // (garbage for the frame's last cell, whose link entry is not written). Freed cells go back to
 // the pool; a multicast frame's cells go back after the final read of its last copy.
+// The read hold (i_rd_hold): a one-cycle pulse driven with the response, from a register as
+// BM's is, in a cycle chosen at random (hold_pct percent per cycle) once at least HOLD_GAP
+// cycles have passed since the previous hold (hold_pct 100: a hold every HOLD_GAP cycles, the
+// highest rate). A read request in the cycle after a hold is an error (chapter "Packet editor
+// and dispatcher", Read hold).
 class ita_ped_bm;
   typedef struct {
     longint                  due;
@@ -35,6 +40,14 @@ class ita_ped_bm;
   int unsigned n_reads = 0;
   int unsigned n_frees = 0;
   int unsigned n_placed = 0;
+  // Read hold
+  int unsigned hold_pct = 0;
+  int unsigned n_hold = 0;  // holds driven
+  int unsigned n_hold_busy = 0;  // holds driven while a frame was being read
+  int unsigned n_hold_viol = 0;  // read requests in the cycle after a hold
+  local bit hold_prev = 0;  // a hold was driven in the previous cycle
+  local bit hold_seen = 0;
+  local longint t_hold = 0;
 
   function new(virtual ita_tb_ped_if vif, int unsigned ncells);
     this.vif    = vif;
@@ -55,6 +68,8 @@ class ita_ped_bm;
     ret.delete();
     pipe.delete();
     foreach (walks[p]) walks[p].delete();
+    hold_prev = 0;
+    hold_seen = 0;
   endfunction
 
   function int unsigned free_cells();
@@ -121,6 +136,11 @@ class ita_ped_bm;
     rsp_t         o;
     string        m;
     r = vif.rd_req;
+    if (hold_prev && (r.vld !== 1'b0)) begin
+      n_hold_viol++;
+      error($sformatf(
+            "read request (port %0d cell %0d) in the cycle after a read hold", r.port, r.cell_ptr));
+    end
     if (!r.vld) return;
     n_reads++;
     p = r.port;
@@ -175,9 +195,25 @@ class ita_ped_bm;
     end
   endfunction
 
+  // The read hold of this cycle.
+  local function void drive_hold();
+    bit h;
+    h = (hold_pct != 0) && (!hold_seen || (vif.cyc - t_hold >= longint'(HOLD_GAP))) &&
+        ($urandom_range(0, 99) < hold_pct);
+    if (h) begin
+      n_hold++;
+      if (!idle()) n_hold_busy++;
+      hold_seen = 1;
+      t_hold    = vif.cyc;
+    end
+    hold_prev = h;
+    vif.rd_hold <= h;
+  endfunction
+
   // The response of this cycle, from a register (driven for the whole cycle).
   function void drive();
     cell_rd_rsp_t g;
+    drive_hold();
     if (pipe.size() > 0 && pipe[0].due < vif.cyc) begin
       error("model: response missed its cycle");
       void'(pipe.pop_front());

@@ -98,6 +98,7 @@ class ita_ped_env;
     g = '0;
     vif.deq_rsp       <= r;
     vif.rd_rsp        <= g;
+    vif.rd_hold       <= 1'b0;
     vif.evt_drop_busy <= 1'b0;
     vif.tx_enable     <= tx_en;
     vif.ta_req        <= '0;
@@ -333,6 +334,9 @@ class ita_ped_env;
     $display("");
     $display("SUMMARY cell reads %0d, frees %0d; transmit events %0d; drop events %0d (held %0d)",
              bm.n_reads, bm.n_frees, sb.n_evt_tx, sb.n_drop_evt, sb.n_drop_held);
+    $display("SUMMARY read holds %0d at %0d %% per cycle (%0d while frames were read), %s %0d",
+             bm.n_hold, bm.hold_pct, bm.n_hold_busy, "read requests right after a hold",
+             bm.n_hold_viol);
     $display("SUMMARY idle-context loads checked %0d, pause changes %0d (max %0d ps), %s %0d",
              sched.n_idle_load, n_pause_changes, pause_lat_max_ps, "cycles held by pause",
              sched.n_pause_hold);

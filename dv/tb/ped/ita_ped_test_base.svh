@@ -136,6 +136,8 @@ virtual class ita_ped_test_base;
     env.end_check("end of run");
     env.report();
     check_goals();
+    // A run with read holds must have had some while frames were being read.
+    if (env.bm.hold_pct != 0) require(env.bm.n_hold_busy > 0, "read holds while frames are read");
   endtask
 
   virtual function void check_goals();

@@ -33,6 +33,8 @@ class ita_ped_test_smoke extends ita_ped_test_base;
 
   function new(ita_ped_env env, int unsigned n_frames);
     super.new("smoke", env, n_frames);
+    // The chapter's idle latency figures hold for a switch without read holds: none here.
+    env.bm.hold_pct = 0;
   endfunction
 
   static function void minmax(int v, ref int unsigned n, ref int lo, ref int hi);

@@ -102,8 +102,9 @@ module ita_tb_ped;
   end
 
   ita_ped #(
-      .CFG      (CFG),
-      .BM_RD_LAT(RD_LAT)
+      .CFG        (CFG),
+      .BM_RD_LAT  (RD_LAT),
+      .BM_HOLD_GAP(HOLD_GAP)
   ) u_ped (
       .i_clk          (core_clk),
       .i_rst_n        (vif.rst_n),
@@ -113,6 +114,7 @@ module ita_tb_ped;
       .o_rd_req       (vif.rd_req),
       .i_rd_rsp       (vif.rd_rsp),
       .i_rd_data      (rd_data),
+      .i_rd_hold      (vif.rd_hold),
       .i_tx_enable    (vif.tx_enable[NM-1:0]),
       .i_ta_req       (vif.ta_req),
       .o_ta_rsp       (vif.ta_rsp),
@@ -151,6 +153,7 @@ module ita_tb_ped;
     longint           max_cycles;
     ita_ped_test_base t;
     int unsigned      n_err;
+    int unsigned      hold_pct;
     string            mode;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -168,6 +171,9 @@ module ita_tb_ped;
     $display(" ps");
     env = new(vif, mvif, core_ps, tx_ps, ctrl_ps);
     if ($value$plusargs("max_cycles=%d", max_cycles)) env.max_cycles = max_cycles;
+    // Read holds: percent chance per cycle once the gap allows one (a test may turn them off).
+    if (!$value$plusargs("hold_pct=%d", hold_pct)) hold_pct = 10;
+    env.bm.hold_pct = hold_pct;
     env.start();
     case (test_name)
       "smoke": begin
@@ -220,4 +226,9 @@ module ita_tb_ped;
       $fatal(1, "test failed");
     end
   end
+  // The chapter's read hold rule (Function, Read hold; Interfaces): no read request in the
+  // cycle after a cycle with i_rd_hold high. The buffer model checks the same per cycle.
+  a_hold_no_read :
+  assert property (@(posedge core_clk) disable iff (!vif.rst_n) vif.rd_hold |=> !vif.rd_req.vld)
+  else $error("o_rd_req.vld in the cycle after a read hold");
 endmodule : ita_tb_ped

@@ -21,6 +21,7 @@ interface ita_tb_ped_if (
   cell_rd_req_t                    rd_req;
   cell_rd_rsp_t                    rd_rsp;
   logic         [8*MAX_CORE_B-1:0] rd_data;
+  logic                            rd_hold;  // BM's read hold (driven by the bench)
   // Transmit enables, table access, events
   logic         [   MAX_PORTS-1:0] tx_enable;
   ta_req_t                         ta_req;

@@ -1,13 +1,17 @@
 // ita_tb_ped_pkg: environment and tests of the dispatcher testbench (one class per file).
 //
 // CFG is the configuration under test (`ITA_CFG); RD_LAT the buffer manager's cell read
-// latency, which the unit is built with (interfaces chapter: BM_RD_LAT = 3).
+// latency, which the unit is built with (interfaces chapter: BM_RD_LAT = 3); HOLD_GAP the
+// buffer manager's read-hold spacing.
 package ita_tb_ped_pkg;
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 
   localparam cfg_t CFG = `ITA_CFG;
   localparam int unsigned RD_LAT = ita_bm_pkg::BM_RD_LAT;
+  // Least number of cycles from one read hold of the buffer manager to the next (chapter
+  // "Buffer manager", Read hold, Spacing), typed in from the chapter.
+  localparam int unsigned HOLD_GAP = 32;
   localparam int unsigned NM = CFG.NPORTS;  // MAC ports
   localparam int unsigned NP = all_ports(CFG);  // with the CPU port (index NM)
   localparam int unsigned CB = core_bytes(CFG);  // bytes in a core word

@@ -11,7 +11,9 @@ ped_ARGS_smoke := +test=smoke +seed=1 +frames=150
 ped_ARGS_random := +test=random +seed=2 +frames=900
 # The MAC ports on clocks of their own, 390.625 MHz down to 195 MHz.
 ped_ARGS_ratio := +test=random +seed=3 +frames=600 +tx_mix
-ped_ARGS_linerate := +test=linerate +seed=4 +frames=40
+# Read holds in most cycles the 32-cycle gap allows (near the highest rate); the other runs
+# but smoke take the default, 10 % per cycle once the gap allows one; smoke has none.
+ped_ARGS_linerate := +test=linerate +seed=4 +frames=40 +hold_pct=75
 ped_ARGS_txdis := +test=txdis +seed=5 +frames=500
 ped_ARGS_trap := +test=trap +seed=6 +frames=300
 ped_ARGS_reset := +test=reset +seed=7 +frames=200
