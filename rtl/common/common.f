@@ -1,3 +1,4 @@
+ita_common_pkg.sv
 ita_ram_1p.sv
 ita_ram_1r1w.sv
 ita_ram_2c.sv

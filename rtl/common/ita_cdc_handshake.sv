@@ -25,6 +25,10 @@ module ita_cdc_handshake #(
     output logic [W-1:0] o_dst_data
 );
 
+  if (W < 1) begin : g_param_error
+    $error("ita_cdc_handshake: W must be at least 1");
+  end
+
   logic src_rst_n;  // source reset, including the destination's
   logic dst_rst_n;  // destination reset, including the source's
   logic dst_rst_in_src_n;

@@ -9,16 +9,19 @@ module ita_credit_cnt #(
     parameter int unsigned MAX = 8,
     parameter int unsigned CW  = $clog2(MAX + 1)
 ) (
+    // Clock and reset
     input  logic          i_clk,
     input  logic          i_rst_n,
+    // Credit used by the sender, credit returned by the receiver
     input  logic          i_take,
     input  logic          i_give,
+    // Credits held
     output logic          o_avail,
     output logic [CW-1:0] o_count
 );
 
-  if (MAX < 1) begin : g_param_error
-    $error("ita_credit_cnt: MAX must be at least 1");
+  if (MAX < 1 || CW < $clog2(MAX + 1)) begin : g_param_error
+    $error("ita_credit_cnt: MAX must be at least 1 and CW at least $clog2(MAX + 1)");
   end
 
   logic [CW-1:0] count_r;

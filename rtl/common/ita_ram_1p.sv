@@ -4,9 +4,13 @@
 // i_ce & !i_we. Contents are not reset (the owning unit clears them by a sweep).
 // Latency: o_rdata holds the word read one cycle after the read; it keeps its value until the
 // next read (a write does not change o_rdata).
-// Synthesis: arrays above 4,096 bits map to the platform's one-port macros (syn/, the RAM map);
-// smaller ones are flops. This body is the simulation model and the flop implementation.
-module ita_ram_1p #(
+// Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits) map to the
+// platform's one-port macros (syn/, the RAM map); smaller ones are flops.
+// This body is the simulation model and the flop implementation.
+// Handshakes: none; one access per cycle, never refused.
+module ita_ram_1p
+  import ita_common_pkg::*;
+#(
     parameter int unsigned W  = 32,
     parameter int unsigned D  = 256,
     parameter int unsigned AW = (D > 1) ? $clog2(D) : 1
@@ -25,8 +29,8 @@ module ita_ram_1p #(
   end
 
 `ifdef ITA_ASAP7
-  // Synthesis for the ASAP7 flow: arrays above 4,096 bits become macro tiles.
-  localparam bit USE_MACRO = (W * D > 4096);
+  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS become macro tiles.
+  localparam bit USE_MACRO = (W * D > RAM_FLOP_MAX_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -5,9 +5,13 @@
 // Latency: o_rdata holds the word one cycle after i_re and keeps it until the next read.
 // Hazard: a read of the address written in the same cycle returns the OLD word; a unit that
 // needs the new one forwards it itself.
-// Synthesis: arrays above 4,096 bits map to the platform's macros (syn/, the RAM map);
-// smaller ones are flops. This body is the simulation model and the flop implementation.
-module ita_ram_1r1w #(
+// Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits) map to the
+// platform's macros (syn/, the RAM map); smaller ones are flops.
+// This body is the simulation model and the flop implementation.
+// Handshakes: none; one read and one write per cycle, never refused.
+module ita_ram_1r1w
+  import ita_common_pkg::*;
+#(
     parameter int unsigned W  = 32,
     parameter int unsigned D  = 256,
     parameter int unsigned AW = (D > 1) ? $clog2(D) : 1
@@ -28,8 +32,8 @@ module ita_ram_1r1w #(
   end
 
 `ifdef ITA_ASAP7
-  // Synthesis for the ASAP7 flow: arrays above 4,096 bits become macro tiles.
-  localparam bit USE_MACRO = (W * D > 4096);
+  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS become macro tiles.
+  localparam bit USE_MACRO = (W * D > RAM_FLOP_MAX_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -4,9 +4,13 @@
 // Contents are not reset. The owner guarantees that a word is not read while it is written
 // (a FIFO reads only entries whose write pointer has crossed).
 // Latency: o_rdata holds the word one i_rclk cycle after i_re, until the next read.
-// Synthesis: arrays above 4,096 bits map to the platform's two-clock register-file macros
-// (syn/, the RAM map); smaller ones are flops. This body is the simulation model.
-module ita_ram_2c #(
+// Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits) map to the
+// platform's two-clock register-file macros (syn/, the RAM map); smaller ones are flops.
+// This body is the simulation model.
+// Handshakes: none; one write per i_wclk cycle and one read per i_rclk cycle, never refused.
+module ita_ram_2c
+  import ita_common_pkg::*;
+#(
     parameter int unsigned W  = 32,
     parameter int unsigned D  = 256,
     parameter int unsigned AW = (D > 1) ? $clog2(D) : 1
@@ -28,8 +32,8 @@ module ita_ram_2c #(
   end
 
 `ifdef ITA_ASAP7
-  // Synthesis for the ASAP7 flow: arrays above 4,096 bits become macro tiles.
-  localparam bit USE_MACRO = (W * D > 4096);
+  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS become macro tiles.
+  localparam bit USE_MACRO = (W * D > RAM_FLOP_MAX_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

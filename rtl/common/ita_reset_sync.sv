@@ -5,6 +5,7 @@
 // the domain uses o_rst_n as a synchronous reset; this cell is the only place where a reset
 // acts asynchronously, so that a domain whose clock is stopped still enters reset.
 // Latency: release after two i_clk edges.
+// Handshakes: none.
 module ita_reset_sync (
     input  logic i_clk,
     input  logic i_rst_n,  // asynchronous, active low

@@ -4,14 +4,18 @@
 // the search at the requester after the last one taken. The priority pointer moves past the
 // granted requester only when i_take is high, so a grant that was not used keeps its turn.
 // Latency: grant in the same cycle as the request; pointer update on the next edge.
+// Handshakes: none; i_take says that the grant of this cycle was used.
 module ita_rr_arb #(
     parameter int unsigned N  = 4,
     parameter int unsigned IW = (N > 1) ? $clog2(N) : 1
 ) (
+    // Clock and reset
     input  logic          i_clk,
     input  logic          i_rst_n,
+    // Requests, and whether this cycle's grant is used
     input  logic [ N-1:0] i_req,
     input  logic          i_take,
+    // Grant: one-hot, index, any
     output logic [ N-1:0] o_gnt,
     output logic [IW-1:0] o_gnt_idx,
     output logic          o_gnt_vld

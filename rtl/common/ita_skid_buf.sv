@@ -19,6 +19,10 @@ module ita_skid_buf #(
     output logic [W-1:0] o_data
 );
 
+  if (W < 1) begin : g_param_error
+    $error("ita_skid_buf: W must be at least 1");
+  end
+
   logic         out_vld_r;
   logic [W-1:0] out_data_r;
   logic         skid_vld_r;

@@ -10,11 +10,17 @@ module ita_sync_2ff #(
     parameter int unsigned W = 1,
     parameter logic [W-1:0] RST_VAL = '0
 ) (
+    // Destination clock and its synchronous reset
     input  logic         i_clk,
     input  logic         i_rst_n,
+    // Level from the source domain, and the synchronized level
     input  logic [W-1:0] i_d,
     output logic [W-1:0] o_q
 );
+
+  if (W < 1) begin : g_param_error
+    $error("ita_sync_2ff: W must be at least 1");
+  end
 
   logic [W-1:0] meta_r;
   logic [W-1:0] sync_r;

@@ -6,7 +6,8 @@
 // a second one. The register file drives the table-access engine (a TA_CTRL write completes
 // when its access does), the interrupt aggregation (sticky status, mask, summary; the level
 // crosses into ctrl_clk through a two-flop synchronizer as o_irq) and the configuration
-// outputs. The init-done input is a status bit and, at its rising edge, interrupt event 5.
+// outputs. The init-done input is a status bit and, at its rising edge, the interrupt event
+// IRQ_INIT_DONE.
 // Latency: a register read takes about 4 ctrl cycles plus 4 core cycles each way of the
 // synchronizers; a table access adds the owning unit's time or the timeout.
 // Resets: i_core_rst_n and i_ctrl_rst_n are the synchronous resets of their domains (from the

@@ -15,6 +15,7 @@
 // idle, so no answer of a request from before it is ever sent; the registers keep their
 // values. A table access it interrupts runs to its end in the engine; a TA_CTRL write that
 // arrives before that end waits for it (bounded by TA_TIMEOUT) and then starts.
+// Latency: o_rsp_vld 3 cycles after i_req_vld; for a TA_CTRL write, 1 cycle after i_ta_done.
 module ita_ctl_regs
   import ita_cfg_pkg::*;
   import ita_pkg::*;

@@ -5,6 +5,7 @@
 // earlier (low half at all ones but one), so that each stage holds one 32-bit add and the
 // two halves always read as one consistent 64-bit value.
 // Latency: o_ts (bits 31:0, to every unit) and o_ts64 are the register outputs.
+// Handshakes: none.
 module ita_ctl_ts
   import ita_pkg::*;
 (

@@ -100,7 +100,7 @@ package ita_regs_pkg;
   localparam int unsigned TA_STATUS_ERR_BIT = 1;  // ... and the unit flagged an error
   localparam int unsigned TA_STATUS_TIMEOUT_BIT = 2;  // last access timed out
   localparam int unsigned TA_STATUS_TAG_LSB = 8;  // tag of the last access
-  localparam int unsigned TA_STATUS_TAG_W = 4;
+  localparam int unsigned TA_STATUS_TAG_W = ita_pkg::TA_TAG_W;
 
   // -----------------------------------------------------------------------------------------
   // Interrupts: bits are the ita_pkg::irq_bit_e positions in every register below

@@ -4,9 +4,10 @@
 // searching hash table 0, hash table 1 and the overflow CAM; result priority hash 0, then
 // hash 1, then the CAM (lowest way or slot first). A source hit with i_lkp_learn sets the hit
 // bit of the entry found. Table access (TBL_EM_BUCKET0/1, TBL_EM_CAM) and the maintenance
-// ports of the later learning and aging engines share one write path (never blocked by
-// lookups) and one read path (idle read slots of copy 0, claimed by o_ta_stall after 16
-// cycles). An init sweep after reset clears every entry and hit bit, then o_init_done rises.
+// ports (for the learning and aging engines, which this release does not have) share one
+// write path (never blocked by lookups) and one read path (idle read slots of copy 0, claimed
+// by o_ta_stall after ita_em_access's WAIT_CLAIM cycles). An init sweep after reset clears
+// every entry and hit bit, then o_init_done rises.
 // Latency: EM_LATENCY = 4 cycles, fixed: lookup presented in cycle t, o_res_vld in t+4.
 // Stages: H (t) hash, R (t+1) RAM read, C (t+2) forwarding and compare, S (t+3) select.
 // Ordering: a lookup presented in cycle t sees every write executed in cycle t+2 or earlier
@@ -200,7 +201,7 @@ module ita_em
   // -----------------------------------------------------------------------------------------
   logic                     tw_vld    [NTBL];
   logic      [      BW-1:0] tw_bucket;
-  logic      [         1:0] tw_way;
+  logic      [EM_WAY_W-1:0] tw_way;
   em_entry_t                tw_entry;
   logic                     cw_vld;
   logic      [      SW-1:0] cw_slot;
@@ -213,8 +214,8 @@ module ita_em
       tw_vld[t] = init_busy_r ? (32'(init_cnt_r) < BUCKET_ENTRIES) :
                   (acc_wr_vld && acc_wr_tbl == em_tbl_e'(t));
     end
-    tw_bucket = init_busy_r ? init_idx[IW-1:2] : acc_wr_idx[IW-1:2];
-    tw_way = init_busy_r ? init_idx[1:0] : acc_wr_idx[1:0];
+    tw_bucket = init_busy_r ? init_idx[IW-1:EM_WAY_W] : acc_wr_idx[IW-1:EM_WAY_W];
+    tw_way = init_busy_r ? init_idx[EM_WAY_W-1:0] : acc_wr_idx[EM_WAY_W-1:0];
     tw_entry = init_busy_r ? '0 : acc_wr_entry;
     cw_vld = init_busy_r ? (32'(init_cnt_r) < CFG.MAC_CAM) : (acc_wr_vld && acc_wr_tbl == EMT_CAM);
     cw_slot = init_busy_r ? init_idx[SW-1:0] : acc_wr_idx[SW-1:0];
@@ -252,7 +253,7 @@ module ita_em
         .i_wr_way      (tw_way),
         .i_wr_entry    (tw_entry),
         .i_mrd_re      (acc_rd_vld && acc_rd_tbl == em_tbl_e'(t)),
-        .i_mrd_bucket  (acc_rd_idx[IW-1:2]),
+        .i_mrd_bucket  (acc_rd_idx[IW-1:EM_WAY_W]),
         .i_mrd_hit_addr(acc_rd_idx[IW-1:0]),
         .o_mrd_ways    (t_mrd_ways[t]),
         .o_mrd_hit     (t_mrd_hit[t]),
@@ -315,11 +316,11 @@ module ita_em
   always_comb begin
     case (rdq_tbl)
       EMT_HASH0: begin
-        rdq_entry = t_mrd_ways[0][rdq_idx[1:0]];
+        rdq_entry = t_mrd_ways[0][rdq_idx[EM_WAY_W-1:0]];
         rdq_hit   = t_mrd_hit[0];
       end
       EMT_HASH1: begin
-        rdq_entry = t_mrd_ways[1][rdq_idx[1:0]];
+        rdq_entry = t_mrd_ways[1][rdq_idx[EM_WAY_W-1:0]];
         rdq_hit   = t_mrd_hit[1];
       end
       default: begin
@@ -405,20 +406,28 @@ module ita_em
   // -----------------------------------------------------------------------------------------
   // Output registers
   // -----------------------------------------------------------------------------------------
+  logic       res_vld_r;
+  em_result_t res_dst_r;
+  em_result_t res_src_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_res_vld <= 1'b0;
+      res_vld_r <= 1'b0;
     end else begin
-      o_res_vld <= s_vld_r;
+      res_vld_r <= s_vld_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s_vld_r) begin
-      o_res_dst <= dres_s;
-      o_res_src <= sres_s;
+      res_dst_r <= dres_s;
+      res_src_r <= sres_s;
     end
   end
+
+  assign o_res_vld = res_vld_r;
+  assign o_res_dst = res_dst_r;
+  assign o_res_src = res_src_r;
 
   // -----------------------------------------------------------------------------------------
   // Assertions

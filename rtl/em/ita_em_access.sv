@@ -4,8 +4,9 @@
 // request replaces a held one), checks the index and, for a write of a valid entry, the
 // destination; executes writes at once (the RAM write ports are never used by lookups) and
 // reads in a free slot: a CAM read at once, a bucket read in a cycle whose read port of
-// copy 0 is free (i_slot_free: no lookup at stage R). A read that has waited 16 cycles
-// raises o_ta_stall for one cycle, and again every further 16 cycles, until it is served.
+// copy 0 is free (i_slot_free: no lookup at stage R). A read that has waited WAIT_CLAIM
+// cycles raises o_ta_stall for one cycle, and again every further WAIT_CLAIM cycles, until it
+// is served.
 // The maintenance ports (learning and aging engines) share the write and read paths:
 // a maintenance write is taken when no table-access write executes, a maintenance read when
 // the slot is free and no table-access read takes it.
@@ -17,8 +18,9 @@ module ita_em_access
   import ita_pkg::*;
   import ita_em_pkg::*;
 #(
-    parameter  cfg_t        CFG        = CFG_EDGE,
-    localparam int unsigned WAIT_CLAIM = 16         // cycles a read waits before it claims a slot
+    parameter cfg_t CFG = CFG_EDGE,
+    // Cycles a read waits before it claims a slot
+    localparam int unsigned WAIT_CLAIM = TA_CLAIM_WAIT
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -94,7 +96,7 @@ module ita_em_access
 
   logic                     ta_vld_r;
   logic                     ta_vld_nxt;
-  logic      [         3:0] ta_tag_r;
+  logic      [TA_TAG_W-1:0] ta_tag_r;
   logic                     ta_wr_r;
   logic                     ta_err_r;
   em_tbl_e                  ta_tbl_r;
@@ -155,7 +157,7 @@ module ita_em_access
   end
 
   // -----------------------------------------------------------------------------------------
-  // Slot claim: a read (table access or maintenance) waiting 16 cycles requests a stall
+  // Slot claim: a read (table access or maintenance) waiting WAIT_CLAIM cycles requests a stall
   // -----------------------------------------------------------------------------------------
   logic             waiting;
   logic [CNT_W-1:0] wait_cnt_r;
@@ -180,7 +182,7 @@ module ita_em_access
   // -----------------------------------------------------------------------------------------
   rsp_kind_e                p1_kind_r;
   logic                     p1_mnt_r;  // stage 1 holds a maintenance read
-  logic      [         3:0] p1_tag_r;
+  logic      [TA_TAG_W-1:0] p1_tag_r;
   em_tbl_e                  p1_tbl_r;
   logic      [EM_LOC_W-1:0] p1_idx_r;
   rsp_kind_e                p1_kind_nxt;
@@ -227,8 +229,10 @@ module ita_em_access
     rdata_word[EM_TA_HIT_BIT]  = i_rdq_hit;
   end
 
-  ta_rsp_t rsp_r;
-  logic    mrd_vld_r;
+  ta_rsp_t   rsp_r;
+  logic      mrd_vld_r;
+  em_entry_t mrd_entry_r;
+  logic      mrd_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,14 +254,16 @@ module ita_em_access
 
   always_ff @(posedge i_clk) begin
     if (p1_mnt_r) begin
-      o_mnt_rd_entry <= i_rdq_entry;
-      o_mnt_rd_hit   <= i_rdq_hit;
+      mrd_entry_r <= i_rdq_entry;
+      mrd_hit_r   <= i_rdq_hit;
     end
   end
 
   // The bus is driven to zero except in the response cycle (the top ORs every unit's).
-  assign o_ta_rsp     = rsp_r.vld ? rsp_r : '0;
-  assign o_mnt_rd_vld = mrd_vld_r;
+  assign o_ta_rsp       = rsp_r.vld ? rsp_r : '0;
+  assign o_mnt_rd_vld   = mrd_vld_r;
+  assign o_mnt_rd_entry = mrd_entry_r;
+  assign o_mnt_rd_hit   = mrd_hit_r;
 
   // Read-and-clear applies to counters only; an EM table read never clears.
   logic unused_clr;
@@ -297,6 +303,5 @@ module ita_em_access
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rd_vld && (o_rd_tbl != EMT_CAM) |-> i_slot_free)
   else $error("ita_em_access: bucket read fired without a free slot");
-
 
 endmodule : ita_em_access

@@ -10,6 +10,7 @@
 // write executed up to and including stage C's cycle, and none later.
 // Hit bits: a lookup set (i_hit_set) and a maintenance write (i_hit_mwe) may come together;
 // on the same slot the maintenance write wins (it is the later event).
+// Handshakes: none; the engine's stage valid (i_c_vld) and write strobes drive it.
 module ita_em_cam
   import ita_cfg_pkg::*;
   import ita_pkg::*;

@@ -13,7 +13,7 @@ package ita_em_pkg;
   localparam int unsigned EM_ENTRY_W = $bits(em_entry_t);
   localparam int unsigned EM_KEY_W = $bits(em_key_t);
   localparam int unsigned EM_WAYS = 4;
-  localparam int unsigned EM_WAY_W = 2;
+  localparam int unsigned EM_WAY_W = $clog2(EM_WAYS);
   localparam int unsigned EM_LOC_W = 16;  // width of em_result_t.loc
 
   // Generator polynomials (x^16 term implied), not reflected, initial remainder zero.
@@ -95,10 +95,10 @@ package ita_em_pkg;
 
   // Per-lookup result of one hash table, after the way compare.
   typedef struct packed {
-    logic       hit;
-    logic [1:0] way;
-    em_dest_t   dest;
-    logic       is_static;
+    logic                hit;
+    logic [EM_WAY_W-1:0] way;
+    em_dest_t            dest;
+    logic                is_static;
   } em_tbl_res_t;
 
 endpackage : ita_em_pkg

@@ -12,6 +12,7 @@
 // here) and the write executed in stage C's cycle are substituted way by way, the later one
 // last. Writes from stage S on are not seen by this lookup (its result is fixed at stage C).
 // Maintenance reads (i_mrd_re) are given only in cycles with no lookup at stage R.
+// Handshakes: none; the engine's stage valids (i_h_vld, i_r_vld, i_c_vld) drive it.
 module ita_em_table
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -22,36 +23,36 @@ module ita_em_table
     localparam int unsigned BW  = bucket_w(CFG),
     localparam int unsigned IW  = entry_idx_w(CFG)
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Lookup keys at stage H and stage valids from the engine's pipeline
-    input  logic                 i_h_vld,
-    input  em_key_t              i_dkey,
-    input  em_key_t              i_skey,
-    input  logic                 i_r_vld,
-    input  logic                 i_c_vld,
-    input  em_key_t              i_dkey_c,
-    input  em_key_t              i_skey_c,
+    input  logic                       i_h_vld,
+    input  em_key_t                    i_dkey,
+    input  em_key_t                    i_skey,
+    input  logic                       i_r_vld,
+    input  logic                       i_c_vld,
+    input  em_key_t                    i_dkey_c,
+    input  em_key_t                    i_skey_c,
     // Entry write executed this cycle (already selected for this table)
-    input  logic                 i_wr_vld,
-    input  logic        [BW-1:0] i_wr_bucket,
-    input  logic        [   1:0] i_wr_way,
-    input  em_entry_t            i_wr_entry,
+    input  logic                       i_wr_vld,
+    input  logic        [      BW-1:0] i_wr_bucket,
+    input  logic        [EM_WAY_W-1:0] i_wr_way,
+    input  em_entry_t                  i_wr_entry,
     // Maintenance read of copy 0 and of the hit bits; data the next cycle
-    input  logic                 i_mrd_re,
-    input  logic        [BW-1:0] i_mrd_bucket,
-    input  logic        [IW-1:0] i_mrd_hit_addr,
-    output em_entry_t            o_mrd_ways    [EM_WAYS],
-    output logic                 o_mrd_hit,
+    input  logic                       i_mrd_re,
+    input  logic        [      BW-1:0] i_mrd_bucket,
+    input  logic        [      IW-1:0] i_mrd_hit_addr,
+    output em_entry_t                  o_mrd_ways    [EM_WAYS],
+    output logic                       o_mrd_hit,
     // Hit-bit write (one per cycle, arbitrated by the engine)
-    input  logic                 i_hit_we,
-    input  logic        [IW-1:0] i_hit_waddr,
-    input  logic                 i_hit_wdata,
+    input  logic                       i_hit_we,
+    input  logic        [      IW-1:0] i_hit_waddr,
+    input  logic                       i_hit_wdata,
     // Results at stage S
-    output em_tbl_res_t          o_dres,
-    output em_tbl_res_t          o_sres,
-    output logic        [BW-1:0] o_dbucket_s,
-    output logic        [BW-1:0] o_sbucket_s
+    output em_tbl_res_t                o_dres,
+    output em_tbl_res_t                o_sres,
+    output logic        [      BW-1:0] o_dbucket_s,
+    output logic        [      BW-1:0] o_sbucket_s
 );
 
   localparam int unsigned NLKP = 2;  // lookup 0: destination (copy 0), 1: source (copy 1)
@@ -112,7 +113,7 @@ module ita_em_table
   for (genvar c = 0; c < NLKP; c++) begin : g_copy
     for (genvar w = 0; w < EM_WAYS; w++) begin : g_way
       logic we;
-      assign we = i_wr_vld && (i_wr_way == 2'(w));
+      assign we = i_wr_vld && (i_wr_way == EM_WAY_W'(w));
       ita_ram_1r1w #(
           .W(EM_ENTRY_W),
           .D(CFG.MAC_BUCKETS)
@@ -145,10 +146,10 @@ module ita_em_table
   );
 
   // The write executed in stage R's cycle, for forwarding at stage C.
-  logic               wd1_vld_r;
-  logic      [BW-1:0] wd1_bucket_r;
-  logic      [   1:0] wd1_way_r;
-  em_entry_t          wd1_entry_r;
+  logic                     wd1_vld_r;
+  logic      [      BW-1:0] wd1_bucket_r;
+  logic      [EM_WAY_W-1:0] wd1_way_r;
+  em_entry_t                wd1_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,10 +183,10 @@ module ita_em_table
     for (int l = 0; l < NLKP; l++) begin
       for (int w = 0; w < EM_WAYS; w++) begin
         ways[l][w] = rdata[l][w];
-        if (wd1_vld_r && wd1_bucket_r == h_c_r[l] && wd1_way_r == 2'(w)) begin
+        if (wd1_vld_r && wd1_bucket_r == h_c_r[l] && wd1_way_r == EM_WAY_W'(w)) begin
           ways[l][w] = wd1_entry_r;
         end
-        if (i_wr_vld && i_wr_bucket == h_c_r[l] && i_wr_way == 2'(w)) begin
+        if (i_wr_vld && i_wr_bucket == h_c_r[l] && i_wr_way == EM_WAY_W'(w)) begin
           ways[l][w] = i_wr_entry;
         end
         match[l][w] = ways[l][w].valid && (ways[l][w].key == key_c[l]);
@@ -199,7 +200,7 @@ module ita_em_table
       for (int w = EM_WAYS - 1; w >= 0; w--) begin
         if (match[l][w]) begin
           res_nxt[l].hit       = 1'b1;
-          res_nxt[l].way       = 2'(w);
+          res_nxt[l].way       = EM_WAY_W'(w);
           res_nxt[l].dest      = ways[l][w].dest;
           res_nxt[l].is_static = ways[l][w].is_static;
         end
@@ -225,7 +226,7 @@ module ita_em_table
 
   a_mrd_hit_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_mrd_re |-> (i_mrd_hit_addr[IW-1:2] == i_mrd_bucket))
+                   i_mrd_re |-> (i_mrd_hit_addr[IW-1:EM_WAY_W] == i_mrd_bucket))
   else $error("ita_em_table: hit-bit read address and bucket read address differ");
 
 endmodule : ita_em_table

@@ -50,17 +50,23 @@ module ita_ing_evt
   assign o_ev_pop = gnt;
   assign ev_sel   = i_ev[gnt_idx];
 
+  cnt_evt_t evt_drop_r;
+  logic     irq_drop_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_evt_drop_ing <= '0;
-      o_irq_drop     <= 1'b0;
+      evt_drop_r <= '0;
+      irq_drop_r <= 1'b0;
     end else begin
-      o_evt_drop_ing.vld   <= gnt_vld;
-      o_evt_drop_ing.idx   <= 8'(ev_sel.reason);
-      o_evt_drop_ing.bytes <= ev_sel.bytes;
-      o_irq_drop           <= gnt_vld;
+      evt_drop_r.vld   <= gnt_vld;
+      evt_drop_r.idx   <= CNT_IDX_W'(ev_sel.reason);
+      evt_drop_r.bytes <= ev_sel.bytes;
+      irq_drop_r       <= gnt_vld;
     end
   end
+
+  assign o_evt_drop_ing = evt_drop_r;
+  assign o_irq_drop     = irq_drop_r;
 
   a_pop_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ev_pop))

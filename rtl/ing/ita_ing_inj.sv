@@ -29,8 +29,8 @@ module ita_ing_inj
     input  logic                         i_ctrl_rst_n,
     input  logic                         i_inj_tvalid,
     output logic                         o_inj_tready,
-    input  logic        [          63:0] i_inj_tdata,
-    input  logic        [           7:0] i_inj_tkeep,
+    input  logic        [MAC_DATA_W-1:0] i_inj_tdata,
+    input  logic        [MAC_KEEP_W-1:0] i_inj_tkeep,
     input  logic                         i_inj_tlast,
     // Core clock domain
     input  logic                         i_core_clk,

@@ -323,15 +323,19 @@ module ita_ing_pack
   assign o_core_ctl  = out_ctl_r;
 
   // One frame starts per cycle at most: slot 1 carries a first row only without slot 2.
+  cnt_evt_t evt_rx_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_evt_rx <= '0;
+      evt_rx_r <= '0;
     end else begin
-      o_evt_rx.vld   <= slice_rdy & i_row_vld & (i_row_first | i_row2_vld);
-      o_evt_rx.idx   <= 8'(i_row2_vld ? i_row2_meta.src_port : i_row_meta.src_port);
-      o_evt_rx.bytes <= i_row2_vld ? i_row2_meta.len : i_row_meta.len;
+      evt_rx_r.vld   <= slice_rdy & i_row_vld & (i_row_first | i_row2_vld);
+      evt_rx_r.idx   <= CNT_IDX_W'(i_row2_vld ? i_row2_meta.src_port : i_row_meta.src_port);
+      evt_rx_r.bytes <= i_row2_vld ? i_row2_meta.len : i_row_meta.len;
     end
   end
+
+  assign o_evt_rx = evt_rx_r;
 
   // -----------------------------------------------------------------------------------------
   // Assertions: core bus rules of ita_pkg::core_ctl_t, valid/ready stability

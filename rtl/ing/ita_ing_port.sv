@@ -28,8 +28,8 @@ module ita_ing_port
     input  logic                     i_rx_clk,
     input  logic                     i_rx_rst_n,
     input  logic                     i_rx_tvalid,
-    input  logic    [          63:0] i_rx_tdata,
-    input  logic    [           7:0] i_rx_tkeep,
+    input  logic    [MAC_DATA_W-1:0] i_rx_tdata,
+    input  logic    [MAC_KEEP_W-1:0] i_rx_tkeep,
     input  logic                     i_rx_tlast,
     input  logic                     i_rx_tuser,
     // Core clock domain: configuration

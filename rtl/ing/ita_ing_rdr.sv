@@ -148,6 +148,7 @@ module ita_ing_rdr
   logic          dbl;  // slot 2: B's first row is read too
   logic          b_one;  // B has one row
   logic          row_fills_r;  // the row register's slot 1 reaches the word's end
+  logic          row_last_r;  // the row register's slot 1 is its frame's last row
   logic          late;  // slot 2 filled later: A's last row waits, B (now current) arrives
   logic          cur_one;  // the current frame has one row left
 
@@ -171,7 +172,7 @@ module ita_ing_rdr
   // (the next frame was not ready then) takes the first row of the frame that has become
   // current since, so the word is full when the packer advances.
   assign cur_one = last_row;
-  assign late = row_vld_r & ~row2_vld_r & o_row_last & ~row_fills_r & ~i_adv & cur_vld_r &
+  assign late = row_vld_r & ~row2_vld_r & row_last_r & ~row_fills_r & ~i_adv & cur_vld_r &
       first_r & ~abort_r & i_pkt_vld[cur_src_r];
 
   logic take_row;  // slot 1 takes a row of the source (not a filler row)
@@ -317,41 +318,71 @@ module ita_ing_rdr
     end
   end
 
+  logic      [CFG.CORE_W-1:0] row_data_r;
+  logic                       row_first_r;
+  logic      [        LW-1:0] row_lanes_m1_r;
+  logic      [        RB-1:0] row_end_byte_r;
+  logic                       row_err_r;
+  logic                       row_trunc_r;
+  sop_meta_t                  row_meta_r;
+  logic      [        LW-1:0] row_ptr_r;
+  logic      [CFG.CORE_W-1:0] row2_data_r;
+  logic                       row2_last_r;
+  logic      [        RB-1:0] row2_end_byte_r;
+  logic                       row2_err_r;
+  logic                       row2_trunc_r;
+  sop_meta_t                  row2_meta_r;
+
   always_ff @(posedge i_clk) begin
     if (take) begin
-      o_row_data     <= i_pkt_data[cur_src_r];
-      o_row_first    <= first_r;
-      o_row_last     <= last_row;
-      o_row_lanes_m1 <= a_lanes_m1;
-      o_row_end_byte <= cur_r.st.lastpos[RB-1:0];
-      o_row_err      <= cur_r.st.err | abort_r;
-      o_row_trunc    <= cur_r.st.trunc;
-      o_row_meta     <= meta_of(cur_r);
-      o_row_ptr      <= ptr_eff;
+      row_data_r     <= i_pkt_data[cur_src_r];
+      row_first_r    <= first_r;
+      row_last_r     <= last_row;
+      row_lanes_m1_r <= a_lanes_m1;
+      row_end_byte_r <= cur_r.st.lastpos[RB-1:0];
+      row_err_r      <= cur_r.st.err | abort_r;
+      row_trunc_r    <= cur_r.st.trunc;
+      row_meta_r     <= meta_of(cur_r);
+      row_ptr_r      <= ptr_eff;
       row_fills_r    <= a_sum[LW];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (dbl) begin
-      o_row2_data     <= same ? i_pkt_data1[cur_src_r] : i_pkt_data[nxt_src_r];
-      o_row2_last     <= b_one;
-      o_row2_end_byte <= nxt_r.st.lastpos[RB-1:0];
-      o_row2_err      <= nxt_r.st.err;
-      o_row2_trunc    <= nxt_r.st.trunc;
-      o_row2_meta     <= meta_of(nxt_r);
+      row2_data_r     <= same ? i_pkt_data1[cur_src_r] : i_pkt_data[nxt_src_r];
+      row2_last_r     <= b_one;
+      row2_end_byte_r <= nxt_r.st.lastpos[RB-1:0];
+      row2_err_r      <= nxt_r.st.err;
+      row2_trunc_r    <= nxt_r.st.trunc;
+      row2_meta_r     <= meta_of(nxt_r);
     end else if (late) begin
-      o_row2_data     <= i_pkt_data[cur_src_r];
-      o_row2_last     <= cur_one;
-      o_row2_end_byte <= cur_r.st.lastpos[RB-1:0];
-      o_row2_err      <= cur_r.st.err;
-      o_row2_trunc    <= cur_r.st.trunc;
-      o_row2_meta     <= meta_of(cur_r);
+      row2_data_r     <= i_pkt_data[cur_src_r];
+      row2_last_r     <= cur_one;
+      row2_end_byte_r <= cur_r.st.lastpos[RB-1:0];
+      row2_err_r      <= cur_r.st.err;
+      row2_trunc_r    <= cur_r.st.trunc;
+      row2_meta_r     <= meta_of(cur_r);
     end
   end
 
-  assign o_row_vld  = row_vld_r;
-  assign o_row2_vld = row2_vld_r;
+  assign o_row_vld       = row_vld_r;
+  assign o_row_data      = row_data_r;
+  assign o_row_first     = row_first_r;
+  assign o_row_last      = row_last_r;
+  assign o_row_lanes_m1  = row_lanes_m1_r;
+  assign o_row_end_byte  = row_end_byte_r;
+  assign o_row_err       = row_err_r;
+  assign o_row_trunc     = row_trunc_r;
+  assign o_row_meta      = row_meta_r;
+  assign o_row_ptr       = row_ptr_r;
+  assign o_row2_vld      = row2_vld_r;
+  assign o_row2_data     = row2_data_r;
+  assign o_row2_last     = row2_last_r;
+  assign o_row2_end_byte = row2_end_byte_r;
+  assign o_row2_err      = row2_err_r;
+  assign o_row2_trunc    = row2_trunc_r;
+  assign o_row2_meta     = row2_meta_r;
 
   // -----------------------------------------------------------------------------------------
   // Assertions
@@ -397,9 +428,9 @@ module ita_ing_rdr
   a_row_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       row_vld_r && !i_adv |=> row_vld_r && $stable(
-      o_row_data
+      row_data_r
   ) && $stable(
-      o_row_ptr
+      row_ptr_r
   ))
   else $error("ita_ing_rdr: row register changed before the packer took it");
 

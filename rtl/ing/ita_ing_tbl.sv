@@ -51,16 +51,20 @@ module ita_ing_tbl
     end
   end
 
+  ta_rsp_t rsp_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_ta_rsp <= '0;
+      rsp_r <= '0;
     end else begin
-      o_ta_rsp.vld   <= own;
-      o_ta_rsp.tag   <= own ? i_ta_req.tag : '0;
-      o_ta_rsp.err   <= own & (i_ta_req.wr | ~idx_ok);
-      o_ta_rsp.rdata <= (own && !i_ta_req.wr && idx_ok) ? TA_DATA_W'(rd) : '0;
+      rsp_r.vld   <= own;
+      rsp_r.tag   <= own ? i_ta_req.tag : '0;
+      rsp_r.err   <= own & (i_ta_req.wr | ~idx_ok);
+      rsp_r.rdata <= (own && !i_ta_req.wr && idx_ok) ? TA_DATA_W'(rd) : '0;
     end
   end
+
+  assign o_ta_rsp = rsp_r;
 
   a_rsp_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ta_rsp.vld |-> $past(own))

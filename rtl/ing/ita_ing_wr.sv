@@ -27,8 +27,8 @@ module ita_ing_wr
     input  logic                          i_rst_n,
     // Beat stream of the source
     input  logic                          i_vld,
-    input  logic         [          63:0] i_data,
-    input  logic         [           7:0] i_keep,
+    input  logic         [MAC_DATA_W-1:0] i_data,
+    input  logic         [MAC_KEEP_W-1:0] i_keep,
     input  logic                          i_last,
     input  logic                          i_err,         // MAC error, last beat only
     input  logic                          i_hdr,         // header beat: not written, not counted
@@ -116,12 +116,12 @@ module ita_ing_wr
   // Bytes of the beat: tkeep is contiguous from bit 0 and used on the last beat only; a
   // header beat carries no frame bytes.
   always_comb begin
-    nbytes = 4'd8;
+    nbytes = 4'(MAC_KEEP_W);
     if (i_hdr) begin
       nbytes = 4'd0;
     end else if (i_last) begin
       nbytes = 4'd0;
-      for (int unsigned i = 0; i < 8; i++) begin
+      for (int unsigned i = 0; i < MAC_KEEP_W; i++) begin
         if (i_keep[i]) begin
           nbytes = 4'(i + 1);
         end
@@ -144,7 +144,7 @@ module ita_ing_wr
     row_merged = row_r;
     for (int unsigned j = 0; j < LANES; j++) begin
       if (lane_r == LW'(j)) begin
-        row_merged[64*j+:64] = i_data;
+        row_merged[MAC_DATA_W*j+:MAC_DATA_W] = i_data;
       end
     end
   end

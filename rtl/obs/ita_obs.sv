@@ -47,7 +47,7 @@ module ita_obs
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_obs: configuration CFG fails cfg_check");
   end
-  if (SWEEP_D > 256 || NPORTS_ALL > (1 << PCNT_PORT_W) || NQ > (1 << QCNT_QID_W)) begin
+  if (SWEEP_D > (1 << CNT_IDX_W) || NPORTS_ALL > (1 << PCNT_PORT_W) || NQ > (1 << QCNT_QID_W)) begin
     : g_param_error
     $error("ita_obs: counter index layouts too narrow for the configuration");
   end
@@ -55,15 +55,15 @@ module ita_obs
   // -----------------------------------------------------------------------------------------
   // Init sweep
   // -----------------------------------------------------------------------------------------
-  logic       sweep_r;
-  logic [7:0] sweep_addr_r;
+  logic                 sweep_r;
+  logic [CNT_IDX_W-1:0] sweep_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r      <= 1'b1;
       sweep_addr_r <= '0;
     end else if (sweep_r) begin
-      sweep_addr_r <= sweep_addr_r + 8'd1;
+      sweep_addr_r <= sweep_addr_r + CNT_IDX_W'(1);
       if (32'(sweep_addr_r) == SWEEP_D - 1) sweep_r <= 1'b0;
     end
   end
@@ -134,7 +134,7 @@ module ita_obs
   logic [NUM_BANKS-1:0] got_r;  // banks that have returned their value
   logic [IDX_W-1:0] idx_r;
   logic clr_r;
-  logic [3:0] tag_r;
+  logic [TA_TAG_W-1:0] tag_r;
   logic [WAIT_W-1:0] wait_r;  // cycles waited for a slot, saturating at CLAIM_WAIT
   logic claim;
   logic all_got;  // every bank has returned: sum and answer
@@ -142,7 +142,7 @@ module ita_obs
   logic [NUM_BANKS-1:0] bank_ready;
   logic [NUM_BANKS-1:0] bank_go;  // issue in every bank of the access in the same cycle
   logic [NUM_BANKS-1:0] bank_done;
-  logic [3:0] bank_tag[NUM_BANKS];
+  logic [TA_TAG_W-1:0] bank_tag[NUM_BANKS];
   obs_cnt_t bank_data[NUM_BANKS];
   logic [NUM_BANKS-1:0] bank_hit;  // a result of the access in progress
 
@@ -240,16 +240,26 @@ module ita_obs
   obs_cnt_t res_a_r;
   obs_cnt_t res_b_r;
   obs_cnt_t res_a_nxt;
+  logic     res_a_we;  // a bank other than the pipeline drop bank returns its value
 
   always_comb begin : p_res_a
-    res_a_nxt = res_a_r;
+    res_a_we  = 1'b0;
+    res_a_nxt = '0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      if ((b != BANK_DROP_CORE) && bank_hit[b]) res_a_nxt = bank_data[b];
+      if ((b != BANK_DROP_CORE) && bank_hit[b]) begin
+        res_a_we  = 1'b1;
+        res_a_nxt = bank_data[b];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    res_a_r <= res_a_nxt;
+    if (res_a_we) begin
+      res_a_r <= res_a_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (take_req) begin
       res_b_r <= '0;
     end else if (bank_hit[BANK_DROP_CORE]) begin
@@ -258,14 +268,14 @@ module ita_obs
   end
 
   // Sum stage 1: low halves
-  logic          sum1_vld_r;
-  logic [   3:0] sum1_tag_r;
-  logic [  HW:0] sum1_lo_p_r;
-  logic [  HW:0] sum1_lo_b_r;
-  logic [HW-1:0] sum1_hi_ap_r;
-  logic [HW-1:0] sum1_hi_bp_r;
-  logic [HW-1:0] sum1_hi_ab_r;
-  logic [HW-1:0] sum1_hi_bb_r;
+  logic                sum1_vld_r;
+  logic [TA_TAG_W-1:0] sum1_tag_r;
+  logic [        HW:0] sum1_lo_p_r;
+  logic [        HW:0] sum1_lo_b_r;
+  logic [      HW-1:0] sum1_hi_ap_r;
+  logic [      HW-1:0] sum1_hi_bp_r;
+  logic [      HW-1:0] sum1_hi_ab_r;
+  logic [      HW-1:0] sum1_hi_bb_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

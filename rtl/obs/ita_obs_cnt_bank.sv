@@ -16,6 +16,8 @@
 // the controller issues it (i_acc_go) in all banks of the access in one cycle.
 // Latency: access issue (i_acc_go) to o_acc_done: 4 cycles.
 // Init: while i_sweep is high the bank writes zero at i_sweep_addr and issues nothing.
+// Handshakes: i_acc_go only while o_acc_ready (asserted); o_acc_done is a one-cycle pulse;
+// events are never refused (an event whose slot is claimed is deferred).
 module ita_obs_cnt_bank
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -25,24 +27,24 @@ module ita_obs_cnt_bank
     parameter  int unsigned DEPTH = 32,
     localparam int unsigned AW    = idx_w(DEPTH)
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // Init sweep: write zero at i_sweep_addr (entries at or above DEPTH are skipped)
-    input  logic              i_sweep,
-    input  logic     [   7:0] i_sweep_addr,
+    input  logic                     i_sweep,
+    input  logic     [CNT_IDX_W-1:0] i_sweep_addr,
     // Counter events (index below DEPTH; asserted)
-    input  cnt_evt_t          i_evt,
+    input  cnt_evt_t                 i_evt,
     // Access: pending level, claim level, entry, clear, tag
-    input  logic              i_acc_pend,
-    input  logic              i_acc_claim,
-    input  logic     [AW-1:0] i_acc_idx,
-    input  logic              i_acc_clr,
-    input  logic     [   3:0] i_acc_tag,
-    output logic              o_acc_ready,   // the access can issue this cycle
-    input  logic              i_acc_go,      // issue it (only while ready)
-    output logic              o_acc_done,    // its value, before any clear (pulse)
-    output logic     [   3:0] o_acc_tag,
-    output obs_cnt_t          o_acc_data
+    input  logic                     i_acc_pend,
+    input  logic                     i_acc_claim,
+    input  logic     [       AW-1:0] i_acc_idx,
+    input  logic                     i_acc_clr,
+    input  logic     [ TA_TAG_W-1:0] i_acc_tag,
+    output logic                     o_acc_ready,   // the access can issue this cycle
+    input  logic                     i_acc_go,      // issue it (only while ready)
+    output logic                     o_acc_done,    // its value, before any clear (pulse)
+    output logic     [ TA_TAG_W-1:0] o_acc_tag,
+    output obs_cnt_t                 o_acc_data
 );
 
   localparam int unsigned HW = CNT_HALF_W;
@@ -51,8 +53,8 @@ module ita_obs_cnt_bank
   localparam int unsigned GRP_W = 8;
   localparam int unsigned NGRP = (DEPTH + GRP_W - 1) / GRP_W;
 
-  if (DEPTH < 2 || DEPTH > 256) begin : g_param_error
-    $error("ita_obs_cnt_bank: DEPTH must be 2 to 256 (8-bit event index)");
+  if (DEPTH < 2 || DEPTH > (1 << CNT_IDX_W)) begin : g_param_error
+    $error("ita_obs_cnt_bank: DEPTH must be 2 to 2**CNT_IDX_W (the event index range)");
   end
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_obs_cnt_bank: configuration CFG fails cfg_check");
@@ -64,34 +66,34 @@ module ita_obs_cnt_bank
   // One pipeline operation in S0 and S1: an event (add), an access (read, or read and
   // clear) or a drain (a deferred event alone); def: take the entry's deferred event along.
   typedef struct packed {
-    logic          vld;
-    logic          acc;    // access, not an event
-    logic          clr;    // access: write back zero
-    logic          def;    // add the entry's deferred event
-    logic [3:0]    tag;    // access tag
-    logic [AW-1:0] idx;
-    len_t          bytes;  // event: bytes to add
-    logic          pkt;    // event: one packet to add
+    logic                vld;
+    logic                acc;    // access, not an event
+    logic                clr;    // access: write back zero
+    logic                def;    // add the entry's deferred event
+    logic [TA_TAG_W-1:0] tag;    // access tag
+    logic [AW-1:0]       idx;
+    len_t                bytes;  // event: bytes to add
+    logic                pkt;    // event: one packet to add
   } op_t;
 
   // The operation in S2: increments resolved
   typedef struct packed {
-    logic             vld;
-    logic             acc;
-    logic             clr;
-    logic [3:0]       tag;
-    logic [AW-1:0]    idx;
-    logic [INC_W-1:0] inc_b;  // bytes to add
-    logic [1:0]       inc_p;  // packets to add (0 to 2)
+    logic                vld;
+    logic                acc;
+    logic                clr;
+    logic [TA_TAG_W-1:0] tag;
+    logic [AW-1:0]       idx;
+    logic [INC_W-1:0]    inc_b;  // bytes to add
+    logic [1:0]          inc_p;  // packets to add (0 to 2)
   } op2_t;
 
   // The operation in S3, where the increments have been added
   typedef struct packed {
-    logic          vld;
-    logic          acc;
-    logic          clr;
-    logic [3:0]    tag;
-    logic [AW-1:0] idx;
+    logic                vld;
+    logic                acc;
+    logic                clr;
+    logic [TA_TAG_W-1:0] tag;
+    logic [AW-1:0]       idx;
   } op3_t;
 
   // -----------------------------------------------------------------------------------------
@@ -264,25 +266,38 @@ module ita_obs_cnt_bank
     end
   end
 
-  // Operation fields travel without reset, qualified by vld.
+  // Operation fields travel without reset, loaded with a valid operation and read only with
+  // their stage's vld (the forwarding compares of S1 included).
   always_ff @(posedge i_clk) begin
-    s1_r.acc   <= s0.acc;
-    s1_r.clr   <= s0.clr;
-    s1_r.def   <= s0.def;
-    s1_r.tag   <= s0.tag;
-    s1_r.idx   <= s0.idx;
-    s1_r.bytes <= s0.bytes;
-    s1_r.pkt   <= s0.pkt;
-    s2_r.acc   <= s1_r.acc;
-    s2_r.clr   <= s1_r.clr;
-    s2_r.tag   <= s1_r.tag;
-    s2_r.idx   <= s1_r.idx;
-    s2_r.inc_b <= inc_b1;
-    s2_r.inc_p <= inc_p1;
-    s3_r.acc   <= s2_r.acc;
-    s3_r.clr   <= s2_r.clr;
-    s3_r.tag   <= s2_r.tag;
-    s3_r.idx   <= s2_r.idx;
+    if (s0.vld) begin
+      s1_r.acc   <= s0.acc;
+      s1_r.clr   <= s0.clr;
+      s1_r.def   <= s0.def;
+      s1_r.tag   <= s0.tag;
+      s1_r.idx   <= s0.idx;
+      s1_r.bytes <= s0.bytes;
+      s1_r.pkt   <= s0.pkt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_r.vld) begin
+      s2_r.acc   <= s1_r.acc;
+      s2_r.clr   <= s1_r.clr;
+      s2_r.tag   <= s1_r.tag;
+      s2_r.idx   <= s1_r.idx;
+      s2_r.inc_b <= inc_b1;
+      s2_r.inc_p <= inc_p1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_r.vld) begin
+      s3_r.acc <= s2_r.acc;
+      s3_r.clr <= s2_r.clr;
+      s3_r.tag <= s2_r.tag;
+      s3_r.idx <= s2_r.idx;
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -354,9 +369,11 @@ module ita_obs_cnt_bank
   assign inc_p1    = 2'(s1_r.pkt) + 2'(s1_r.def);
 
   always_ff @(posedge i_clk) begin
-    base2_r  <= base1;
-    fwd_y2_r <= fwd_y1;
-    fwd_z2_r <= fwd_z1;
+    if (s1_r.vld) begin
+      base2_r  <= base1;
+      fwd_y2_r <= fwd_y1;
+      fwd_z2_r <= fwd_z1;
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -381,13 +398,15 @@ module ita_obs_cnt_bank
   end
 
   always_ff @(posedge i_clk) begin
-    s3_lo_p_r      <= lo_sum_p[HW-1:0];
-    s3_lo_b_r      <= lo_sum_b[HW-1:0];
-    s3_cy_p_r      <= lo_sum_p[HW];
-    s3_cy_b_r      <= lo_sum_b[HW];
-    s3_hi_base_p_r <= hi_base2_p;
-    s3_hi_base_b_r <= hi_base2_b;
-    fwd_y3_r       <= fwd_y2_r;
+    if (s2_r.vld) begin
+      s3_lo_p_r      <= lo_sum_p[HW-1:0];
+      s3_lo_b_r      <= lo_sum_b[HW-1:0];
+      s3_cy_p_r      <= lo_sum_p[HW];
+      s3_cy_b_r      <= lo_sum_b[HW];
+      s3_hi_base_p_r <= hi_base2_p;
+      s3_hi_base_b_r <= hi_base2_b;
+      fwd_y3_r       <= fwd_y2_r;
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -424,10 +443,10 @@ module ita_obs_cnt_bank
   // -----------------------------------------------------------------------------------------
   // Access result
   // -----------------------------------------------------------------------------------------
-  logic           done_r;
-  logic           done_nxt;
-  logic     [3:0] done_tag_r;
-  obs_cnt_t       done_data_r;
+  logic                    done_r;
+  logic                    done_nxt;
+  logic     [TA_TAG_W-1:0] done_tag_r;
+  obs_cnt_t                done_data_r;
 
   assign done_nxt = s3_r.vld && s3_r.acc;
 

@@ -50,7 +50,7 @@ package ita_obs_pkg;
   localparam int unsigned NUM_BANKS = 7;
 
   // An access waits this many cycles for an idle slot of its bank, then claims one.
-  localparam int unsigned CLAIM_WAIT = 16;
+  localparam int unsigned CLAIM_WAIT = TA_CLAIM_WAIT;
 
   function automatic int unsigned bank_depth(cfg_t c, int unsigned b);
     case (b)

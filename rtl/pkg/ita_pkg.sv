@@ -27,6 +27,11 @@ package ita_pkg;
   typedef logic [7:0] hdr_off_t;  // byte offset of a header within the 256-byte parse window
   typedef logic [47:0] mac_t;
 
+  // MAC stream beat (AXI4-Stream of a MAC port, of the CPU inject and of the trap port): data
+  // bits and byte keep bits.
+  localparam int unsigned MAC_DATA_W = 64;
+  localparam int unsigned MAC_KEEP_W = MAC_DATA_W / 8;
+
   // -----------------------------------------------------------------------------------------
   // Drop reasons: every discarded frame carries exactly one, and is counted once
   // -----------------------------------------------------------------------------------------
@@ -82,7 +87,8 @@ package ita_pkg;
   typedef enum logic [1:0] {
     INJ_NONE     = 2'd0,  // frame from a MAC port
     INJ_PIPELINE = 2'd1,  // through the pipeline as if received on the given port
-    INJ_DIRECTED = 2'd2   // straight to the given egress port and queue, no lookups
+    INJ_DIRECTED = 2'd2,  // straight to the given egress port and queue, no lookups
+    INJ_RESERVED = 2'd3   // not a mode: an inject header carrying it is invalid
   } inject_mode_e;
   localparam int unsigned INJECT_HDR_B = 16;
 
@@ -167,6 +173,13 @@ package ita_pkg;
     hdr_off_t l4;       // TCP or UDP
     hdr_off_t payload;
   } hdr_offsets_t;
+
+  // VLAN tag control information (parse_result_t.vlan0_tci, vlan1_tci).
+  typedef struct packed {
+    logic [2:0] pcp;  // priority code point
+    logic       dei;  // drop eligible indicator
+    vid_t       vid;
+  } vlan_tci_t;
 
   typedef struct packed {
     sop_meta_t    meta;        // the frame's metadata, passed through
@@ -376,6 +389,10 @@ package ita_pkg;
   // -----------------------------------------------------------------------------------------
   localparam int unsigned TA_DATA_W = 128;
   localparam int unsigned TA_INDEX_W = 20;
+  localparam int unsigned TA_TAG_W = 4;
+  // Cycles a table access waits for an idle slot of a RAM port shared with the traffic before
+  // its unit claims one (the unit's o_ta_stall, or a deferred event in the counter banks).
+  localparam int unsigned TA_CLAIM_WAIT = 16;
 
   typedef enum logic [7:0] {
     TBL_NONE         = 8'h00,
@@ -407,7 +424,7 @@ package ita_pkg;
 
   typedef struct packed {
     logic                  vld;       // one-cycle pulse
-    logic [3:0]            tag;
+    logic [TA_TAG_W-1:0]   tag;
     logic                  wr;        // 1 = write, 0 = read
     logic                  clr;       // read and clear (counters)
     table_id_e             table_id;
@@ -417,7 +434,7 @@ package ita_pkg;
 
   typedef struct packed {
     logic                 vld;    // one-cycle pulse
-    logic [3:0]           tag;
+    logic [TA_TAG_W-1:0]  tag;
     logic                 err;    // index out of range or table not writable
     logic [TA_DATA_W-1:0] rdata;
   } ta_rsp_t;
@@ -425,10 +442,13 @@ package ita_pkg;
   // -----------------------------------------------------------------------------------------
   // Event bus (every unit -> OBS): one event per cycle per counter class
   // -----------------------------------------------------------------------------------------
+  // Width of a counter index within a counter class (port, global queue id, reason).
+  localparam int unsigned CNT_IDX_W = 8;
+
   typedef struct packed {
-    logic       vld;
-    logic [7:0] idx;    // counter index within the class (port, global queue id, reason)
-    len_t       bytes;
+    logic                 vld;
+    logic [CNT_IDX_W-1:0] idx;    // counter index within the class
+    len_t                 bytes;
   } cnt_evt_t;
 
   typedef struct packed {

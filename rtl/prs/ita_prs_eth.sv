@@ -28,7 +28,7 @@ module ita_prs_eth
   localparam rpos_t RWB = rpos_t'(WB);
   localparam off_set_t OFFS = hdr_offs(STG_ETH);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_ETH);
-  localparam logic [FB_MAX-1:0] FMASK = FB_MAX'(64'h3FFF);
+  localparam logic [FB_MAX-1:0] FMASK = byte_mask(ETH_HDR_B);
 
   logic    mine_t;
   logic    mine_h;
@@ -86,10 +86,10 @@ module ita_prs_eth
     prs_slot_t o;
     logic [15:0] et;
     o  = s;
-    et = {b[12], b[13]};
+    et = {b[ETH_TYPE_OFS], b[ETH_TYPE_OFS+1]};
     // The header is at frame offset 0 (position -wofs).
     if (mine) begin
-      if (s.res.meta.len < LEN_W'(14)) begin
+      if (s.res.meta.len < LEN_W'(ETH_HDR_B)) begin
         o = slot_trunc(s);
       end else if (s.wofs <= rpos_t'(int'(HI_ETH) - WB)) begin
         o = slot_wait(s);
@@ -99,9 +99,9 @@ module ita_prs_eth
         o.res.mac_sa = {b[6], b[7], b[8], b[9], b[10], b[11]};
         o.res.ethertype = et;
         if ((et == ETYPE_VLAN) || (et == ETYPE_QINQ)) begin
-          o = slot_next_at(o, NT_VLAN, hofs_t'(14));
+          o = slot_next_at(o, NT_VLAN, hofs_t'(ETH_HDR_B));
         end else begin
-          o = slot_next_at(o, etype_next(et), hofs_t'(14));
+          o = slot_next_at(o, etype_next(et), hofs_t'(ETH_HDR_B));
         end
       end
     end

@@ -33,7 +33,7 @@ module ita_prs_ext
   localparam int unsigned STG = (IDX == 0) ? STG_EXT0 : STG_EXT1;
   localparam off_set_t OFFS = hdr_offs(STG);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_EXT);
-  localparam logic [FB_MAX-1:0] FMASK = FB_MAX'(64'hF);
+  localparam logic [FB_MAX-1:0] FMASK = byte_mask(HI_EXT + 1);
 
   logic    mine_t;
   logic    mine_h;
@@ -96,23 +96,23 @@ module ita_prs_ext
     foff = {b[2], b[3][7:3]};
     // Size 8 + var_sz: (length + 2) * 4 for AH, 8 for a fragment header, (length + 1) * 8.
     if (kind == PROTO_AH) begin
-      var_sz = hsum_t'(b[1]) << 2;
+      var_sz = hsum_t'(b[1]) << $clog2(IP_WORD_B);
     end else if (frag) begin
       var_sz = '0;
     end else begin
-      var_sz = hsum_t'(b[1]) << 3;
+      var_sz = hsum_t'(b[1]) << $clog2(EXT_UNIT_B);
     end
     // End nxt_h + 8 + var_sz against the frame length and the window: compares with room
     // values from registered fields, no add behind the byte multiplexer.
-    cut    = exceeds(16'(var_sz), room_frame(s, 8));
-    over_win = exceeds(16'(var_sz), room_win(s, 8));
-    at_end = exceeds(16'(var_sz), room_win(s, 9));
+    cut    = exceeds(16'(var_sz), room_frame(s, EXT_HDR_MIN_B));
+    over_win = exceeds(16'(var_sz), room_win(s, EXT_HDR_MIN_B));
+    at_end = exceeds(16'(var_sz), room_win(s, EXT_HDR_MIN_B + 1));
     // A header is checked against the frame end first, then against the window; a header
     // that crosses the window end is not reported and the parse stops before it.
     if (mine) begin
-      if (past_frame(s, hsum_t'(8))) begin
+      if (past_frame(s, hsum_t'(EXT_HDR_MIN_B))) begin
         o = slot_trunc(s);
-      end else if (past_window(s, hsum_t'(8))) begin
+      end else if (past_window(s, hsum_t'(EXT_HDR_MIN_B))) begin
         o = slot_stop(s);
       end else if (s.nxt_r >= rpos_t'(WB - int'(HI_EXT))) begin
         o = slot_wait(s);
@@ -141,7 +141,7 @@ module ita_prs_ext
         if (at_end || ((nt == NT_EXT) && (IDX != 0))) begin
           o = slot_stop(o);
         end else begin
-          o = slot_next_kv(o, nt, nh, hsum_t'(8), var_sz);
+          o = slot_next_kv(o, nt, nh, hsum_t'(EXT_HDR_MIN_B), var_sz);
         end
       end
     end

@@ -35,7 +35,7 @@ module ita_prs_l3
   localparam off_set_t OFFS = hdr_offs(STG_L3);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_L3);
   // Bytes 0..39 (IPv4 uses 0..19, IPv6 0..39).
-  localparam logic [FB_MAX-1:0] FMASK = FB_MAX'(64'hFF_FFFF_FFFF);
+  localparam logic [FB_MAX-1:0] FMASK = byte_mask(IPV6_HDR_B);
 
   logic                         mine_t;
   logic                         mine_h;
@@ -79,11 +79,11 @@ module ita_prs_l3
   assign ihl_cap = cap[0][3:0];
   always_comb begin
     if (i_rec.t.nxt_type == NT_IPV6) begin
-      thr_t = 7'd25;
-    end else if (ihl_cap < 4'd5) begin
-      thr_t = 7'd45;
+      thr_t = 7'(64 - (IPV6_HDR_B - 1));
+    end else if (ihl_cap < 4'(IPV4_IHL_MIN)) begin
+      thr_t = 7'(64 - (IPV4_HDR_MIN_B - 1));
     end else begin
-      thr_t = 7'd65 - {1'b0, ihl_cap, 2'b00};
+      thr_t = 7'(64 + 1) - {1'b0, ihl_cap, 2'b00};
     end
   end
   assign hi_here_t = (r_t >= 0) | ((r_t[POS_W-1:6] == '1) & ({1'b0, r_t[5:0]} >= thr_t));
@@ -145,9 +145,9 @@ module ita_prs_l3
     if (mine && (s.nxt_type == NT_IPV4)) begin
       if (s.nxt_r >= RWB) begin
         o = slot_wait(s);
-      end else if (ver != 4'd4) begin
+      end else if (ver != IPV4_VERSION) begin
         o = slot_end(slot_mal(s, MAL_VERSION));
-      end else if (ihl < 4'd5) begin
+      end else if (ihl < 4'(IPV4_IHL_MIN)) begin
         o = slot_end(slot_mal(s, MAL_IHL));
       end else if (exceeds(16'(hl4), rf)) begin
         o = slot_trunc(s);
@@ -179,13 +179,13 @@ module ita_prs_l3
     end else if (mine) begin
       if (s.nxt_r >= RWB) begin
         o = slot_wait(s);
-      end else if (ver != 4'd6) begin
+      end else if (ver != IPV6_VERSION) begin
         o = slot_end(slot_mal(s, MAL_VERSION));
-      end else if (past_frame(s, hsum_t'(40))) begin
+      end else if (past_frame(s, hsum_t'(IPV6_HDR_B))) begin
         o = slot_trunc(s);
-      end else if (past_window(s, hsum_t'(40))) begin
+      end else if (past_window(s, hsum_t'(IPV6_HDR_B))) begin
         o = slot_stop(s);
-      end else if (s.nxt_r >= rpos_t'(WB - 39)) begin
+      end else if (s.nxt_r >= rpos_t'(WB - int'(IPV6_HDR_B - 1))) begin
         o = slot_wait(s);
       end else begin
         o.res.present[HDR_IPV6] = 1'b1;
@@ -198,10 +198,10 @@ module ita_prs_l3
           o.res.ip_src[127-8*i-:8] = b[8+i];
           o.res.ip_dst[127-8*i-:8] = b[24+i];
         end
-        if (exceeds(plen, room_frame(s, 40))) begin
+        if (exceeds(plen, room_frame(s, IPV6_HDR_B))) begin
           o = slot_mal(o, MAL_LENGTH);
         end
-        o = slot_next(o, proto_next(b[6]), b[6], hsum_t'(40));
+        o = slot_next(o, proto_next(b[6]), b[6], hsum_t'(IPV6_HDR_B));
       end
     end
     return o;
@@ -216,8 +216,8 @@ module ita_prs_l3
   assign xihl = xb0[3:0];
   assign xhl = hsum_t'({xihl, 2'b00});
   assign xend = radd_sz(xs.nxt_r, xhl);
-  assign x4 = (need_t | mine_h) & (xs.nxt_type == NT_IPV4) & (xb0[7:4] == 4'd4) &
-      (xihl >= 4'd5) & ~exceeds(
+  assign x4 = (need_t | mine_h) & (xs.nxt_type == NT_IPV4) & (xb0[7:4] == IPV4_VERSION) &
+      (xihl >= 4'(IPV4_IHL_MIN)) & ~exceeds(
       16'(xhl), room_frame(xs, 0)
   ) & (xs.nxt_r < RWB) & exceeds(
       16'(xhl), room_word(xs, 0, 0)
@@ -248,8 +248,9 @@ module ita_prs_l3
 
   // The table form of the tail's need equals r_t + hi >= 0.
   int hi_chk;
-  assign hi_chk = (i_rec.t.nxt_type == NT_IPV6) ? 39 :
-      ((ihl_cap < 4'd5) ? 19 : 4 * int'(ihl_cap) - 1);
+  assign hi_chk = (i_rec.t.nxt_type == NT_IPV6) ? int'(IPV6_HDR_B) - 1 :
+      ((ihl_cap < 4'(IPV4_IHL_MIN)) ? int'(IPV4_HDR_MIN_B) - 1 :
+      int'(IP_WORD_B) * int'(ihl_cap) - 1);
 
   a_need_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

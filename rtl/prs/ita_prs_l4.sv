@@ -29,9 +29,9 @@ module ita_prs_l4
   localparam rpos_t RWB = rpos_t'(WB);
   localparam off_set_t OFFS = hdr_offs(STG_L4);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_L4);
-  // Ports (bytes 0..3), data offset (12) and flags (13).
-  localparam logic [FB_MAX-1:0] FMASK = FB_MAX'(64'h300F);
-  localparam int HI_UDP = 3;
+  localparam int HI_UDP = 3;  // UDP and TCP ports: bytes 0..3
+  // Ports, data offset and flags.
+  localparam logic [FB_MAX-1:0] FMASK = byte_mask(HI_UDP + 1) | (FB_MAX'(2'b11) << TCP_DOFF_OFS);
 
   logic    mine_t;
   logic    mine_h;
@@ -89,12 +89,12 @@ module ita_prs_l4
     logic      [3:0] doff;
     o     = s;
     tcp   = (s.nxt_type == NT_TCP);
-    minsz = tcp ? hsum_t'(20) : hsum_t'(8);
-    doff  = b[12][7:4];
+    minsz = tcp ? hsum_t'(TCP_HDR_MIN_B) : hsum_t'(UDP_HDR_B);
+    doff  = b[TCP_DOFF_OFS][7:4];
     if (!tcp) begin
-      sz = hsum_t'(8);
-    end else if (doff < 4'd5) begin
-      sz = hsum_t'(20);
+      sz = hsum_t'(UDP_HDR_B);
+    end else if (doff < 4'(TCP_DOFF_MIN)) begin
+      sz = hsum_t'(TCP_HDR_MIN_B);
     end else begin
       sz = hsum_t'({doff, 2'b00});
     end
@@ -114,7 +114,7 @@ module ita_prs_l4
       end else begin
         if (tcp) begin
           o.res.present[HDR_TCP] = 1'b1;
-          o.res.tcp_flags = b[13];
+          o.res.tcp_flags = b[TCP_FLAGS_OFS];
         end else begin
           o.res.present[HDR_UDP] = 1'b1;
         end

@@ -30,7 +30,7 @@ module ita_prs_mpls
   localparam int unsigned STG = (IDX == 0) ? STG_MPLS0 : STG_MPLS1;
   localparam off_set_t OFFS = hdr_offs(STG);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_MPLS);
-  localparam logic [FB_MAX-1:0] FMASK = FB_MAX'(64'h1F);
+  localparam logic [FB_MAX-1:0] FMASK = byte_mask(HI_MPLS + 1);
 
   logic    mine_t;
   logic    mine_h;
@@ -85,7 +85,7 @@ module ita_prs_mpls
     bos = b[2][0];
     nib = b[4][7:4];
     if (mine) begin
-      if (past_frame(s, hsum_t'(4))) begin
+      if (past_frame(s, hsum_t'(MPLS_LSE_B))) begin
         o = slot_trunc(s);
       end else if (s.nxt_r >= rpos_t'(WB - int'(HI_MPLS))) begin
         o = slot_wait(s);
@@ -101,18 +101,18 @@ module ita_prs_mpls
         end
         if (!bos) begin
           if (IDX == 0) begin
-            o = slot_next(o, NT_MPLS, 8'd0, hsum_t'(4));
+            o = slot_next(o, NT_MPLS, 8'd0, hsum_t'(MPLS_LSE_B));
           end else begin
             o = slot_stop(o);
           end
-        end else if (past_frame(s, hsum_t'(5))) begin
-          o = slot_next(o, NT_NONE, 8'd0, hsum_t'(4));
-        end else if (nib == 4'd4) begin
-          o = slot_next(o, NT_IPV4, 8'd0, hsum_t'(4));
-        end else if (nib == 4'd6) begin
-          o = slot_next(o, NT_IPV6, 8'd0, hsum_t'(4));
+        end else if (past_frame(s, hsum_t'(MPLS_LSE_B + 1))) begin
+          o = slot_next(o, NT_NONE, 8'd0, hsum_t'(MPLS_LSE_B));
+        end else if (nib == IPV4_VERSION) begin
+          o = slot_next(o, NT_IPV4, 8'd0, hsum_t'(MPLS_LSE_B));
+        end else if (nib == IPV6_VERSION) begin
+          o = slot_next(o, NT_IPV6, 8'd0, hsum_t'(MPLS_LSE_B));
         end else begin
-          o = slot_next(o, NT_NONE, 8'd0, hsum_t'(4));
+          o = slot_next(o, NT_NONE, 8'd0, hsum_t'(MPLS_LSE_B));
         end
       end
     end

@@ -27,15 +27,44 @@ package ita_prs_pkg;
   localparam int unsigned STG_EXT1 = 7;
   localparam int unsigned STG_L4 = 8;
 
+  // -----------------------------------------------------------------------------------------
+  // Header sizes (bytes), size units and the field offsets the stages compute with
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned ETH_HDR_B = 14;  // destination, source, EtherType
+  localparam int unsigned ETH_TYPE_OFS = 12;  // EtherType, two bytes
+  localparam int unsigned VLAN_TAG_B = 4;  // TCI, EtherType
+  localparam int unsigned MPLS_LSE_B = 4;  // one label stack entry
+  localparam int unsigned IP_WORD_B = 4;  // unit of the IPv4 IHL, TCP data offset, AH length
+  localparam int unsigned IPV4_HDR_MIN_B = 20;  // IHL 5
+  localparam int unsigned IPV4_HDR_MAX_B = 60;  // IHL 15
+  localparam int unsigned IPV4_IHL_MIN = IPV4_HDR_MIN_B / IP_WORD_B;
+  localparam int unsigned IPV6_HDR_B = 40;
+  localparam int unsigned EXT_UNIT_B = 8;  // IPv6 extension header: (length + 1) units
+  localparam int unsigned EXT_HDR_MIN_B = EXT_UNIT_B;
+  localparam int unsigned EXT_HDR_MAX_B = 256 * EXT_UNIT_B;
+  localparam int unsigned AH_HDR_MAX_B = 257 * IP_WORD_B;  // AH: (length + 2) words
+  localparam int unsigned TCP_HDR_MIN_B = 20;  // data offset 5
+  localparam int unsigned TCP_DOFF_MIN = TCP_HDR_MIN_B / IP_WORD_B;
+  localparam int unsigned TCP_DOFF_OFS = 12;  // data offset in bits 7:4
+  localparam int unsigned TCP_FLAGS_OFS = 13;
+  localparam int unsigned UDP_HDR_B = 8;
+  localparam logic [3:0] IPV4_VERSION = 4'd4;  // first nibble of an IPv4 header
+  localparam logic [3:0] IPV6_VERSION = 4'd6;
+
   // Last byte (offset in the header) each stage reads, for the collision analysis: Ethernet
   // type, VLAN tag, MPLS entry plus the first byte after it, IPv4 header with options, IPv6
   // extension header next-header/length/fragment words, TCP flags.
-  localparam int unsigned HI_ETH = 13;
-  localparam int unsigned HI_VLAN = 3;
-  localparam int unsigned HI_MPLS = 4;
-  localparam int unsigned HI_L3 = 59;
+  localparam int unsigned HI_ETH = ETH_HDR_B - 1;
+  localparam int unsigned HI_VLAN = VLAN_TAG_B - 1;
+  localparam int unsigned HI_MPLS = MPLS_LSE_B;
+  localparam int unsigned HI_L3 = IPV4_HDR_MAX_B - 1;
   localparam int unsigned HI_EXT = 3;
-  localparam int unsigned HI_L4 = 13;
+  localparam int unsigned HI_L4 = TCP_FLAGS_OFS;
+
+  // Last byte read of a full stack (Ethernet, two tags, two labels, IPv6, two 8-byte
+  // extension headers, TCP): the TCP flags byte, frame offset 99.
+  localparam int unsigned FULL_STACK_HI = ETH_HDR_B + 2 * VLAN_TAG_B + 2 * MPLS_LSE_B +
+      IPV6_HDR_B + 2 * EXT_HDR_MIN_B + TCP_FLAGS_OFS;
 
   // -----------------------------------------------------------------------------------------
   // Widths
@@ -272,6 +301,14 @@ package ita_prs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Bytes 0..n-1 of a header, as a field-byte mask of a stage.
+  function automatic logic [FB_MAX-1:0] byte_mask(int unsigned n);
+    logic [FB_MAX-1:0] m;
+    m = '0;
+    for (int unsigned i = 0; (i < n) && (i < FB_MAX); i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
   // A size v does not fit the room.
   function automatic logic exceeds(logic [15:0] v, room_t room);
     return room_t'({1'b0, v}) > room;
@@ -325,7 +362,8 @@ package ita_prs_pkg;
 
   // Offsets after an IPv6 extension header at base: 8*(n+1) bytes, or (n+2)*4 bytes for AH.
   function automatic off_set_t off_ext(off_set_t base);
-    return off_add(base, 8, 2048, 8) | off_add(base, 8, 1028, 4);
+    return off_add(base, EXT_HDR_MIN_B, EXT_HDR_MAX_B, EXT_UNIT_B) |
+        off_add(base, EXT_HDR_MIN_B, AH_HDR_MAX_B, IP_WORD_B);
   endfunction
 
   // Window offsets at which the header of stage stg can start, from the header sizes that can
@@ -343,14 +381,15 @@ package ita_prs_pkg;
     off_set_t l4;
     off_set_t o;
     eth = off_set_t'(1);
-    v0  = off_add(eth, 14, 14, 1);
-    v1  = off_add(v0, 4, 4, 1);
-    m0  = off_add(eth, 14, 14, 1) | off_add(v0, 4, 4, 1) | off_add(v1, 4, 4, 1);
-    m1  = off_add(m0, 4, 4, 1);
-    l3  = m0 | off_add(m0, 4, 4, 1) | off_add(m1, 4, 4, 1);
-    e0  = off_add(l3, 40, 40, 1);
-    e1  = off_ext(e0);
-    l4  = off_add(l3, 20, 60, 4) | e0 | off_ext(e0) | off_ext(e1);
+    v0 = off_add(eth, ETH_HDR_B, ETH_HDR_B, 1);
+    v1 = off_add(v0, VLAN_TAG_B, VLAN_TAG_B, 1);
+    m0 = off_add(eth, ETH_HDR_B, ETH_HDR_B, 1) | off_add(v0, VLAN_TAG_B, VLAN_TAG_B, 1) |
+        off_add(v1, VLAN_TAG_B, VLAN_TAG_B, 1);
+    m1 = off_add(m0, MPLS_LSE_B, MPLS_LSE_B, 1);
+    l3 = m0 | off_add(m0, MPLS_LSE_B, MPLS_LSE_B, 1) | off_add(m1, MPLS_LSE_B, MPLS_LSE_B, 1);
+    e0 = off_add(l3, IPV6_HDR_B, IPV6_HDR_B, 1);
+    e1 = off_ext(e0);
+    l4 = off_add(l3, IPV4_HDR_MIN_B, IPV4_HDR_MAX_B, IP_WORD_B) | e0 | off_ext(e0) | off_ext(e1);
     case (stg)
       STG_ETH: o = eth;
       STG_VLAN0: o = v0;
@@ -436,7 +475,7 @@ package ita_prs_pkg;
     found = 1'b0;
     for (int b0 = 8; b0 <= int'(WIN_B + wb); b0 += 8) begin
       for (int sh = 1; sh < int'(core_lanes(c)); sh++) begin
-        tmin = (b0 >= 60) ? 1 : 60 - b0;
+        tmin = (b0 >= int'(MIN_FRAME)) ? 1 : int'(MIN_FRAME) - b0;
         if ((tmin <= 8 * sh) && (hmin <= int'(wb) - 1 - 8 * sh) && ((offs & off_range(
                 b0 - int'(hi), b0 + 8 * sh - 1
             )) != '0)) begin
@@ -504,7 +543,7 @@ package ita_prs_pkg;
     int unsigned w;
     w = 0;
     for (int unsigned s = 0; s < core_lanes(c); s++) begin
-      if ((8 * s + 99) / core_bytes(c) > w) w = (8 * s + 99) / core_bytes(c);
+      if ((8 * s + FULL_STACK_HI) / core_bytes(c) > w) w = (8 * s + FULL_STACK_HI) / core_bytes(c);
     end
     return w + pipe_regs(c.PRS_REG_MASK);
   endfunction

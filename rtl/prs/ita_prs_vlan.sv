@@ -30,7 +30,7 @@ module ita_prs_vlan
   localparam int unsigned STG = (IDX == 0) ? STG_VLAN0 : STG_VLAN1;
   localparam off_set_t OFFS = hdr_offs(STG);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_VLAN);
-  localparam logic [FB_MAX-1:0] FMASK = FB_MAX'(64'hF);
+  localparam logic [FB_MAX-1:0] FMASK = byte_mask(VLAN_TAG_B);
 
   localparam int unsigned H0 = off_first(OFFS);  // the tag's only frame offset
   // Where no collision is possible, the packet to serve is chosen by position alone, so the
@@ -103,7 +103,7 @@ module ita_prs_vlan
     // The tag is at frame offset H0 (position H0 - wofs): the checks compare the word offset
     // and the frame length with constants.
     if (mine) begin
-      if (s.res.meta.len < LEN_W'(H0 + 4)) begin
+      if (s.res.meta.len < LEN_W'(H0 + VLAN_TAG_B)) begin
         o = slot_trunc(s);
       end else if (s.wofs <= rpos_t'(int'(H0) + int'(HI_VLAN) - WB)) begin
         o = slot_wait(s);
@@ -114,9 +114,9 @@ module ita_prs_vlan
           o.res.off.vlan0 = hdr_off_t'(H0);
           o.res.vlan0_tci = tci;
           if (et == ETYPE_VLAN) begin
-            o = slot_next_at(o, NT_VLAN, hofs_t'(H0 + 4));
+            o = slot_next_at(o, NT_VLAN, hofs_t'(H0 + VLAN_TAG_B));
           end else begin
-            o = slot_next_at(o, etype_next(et), hofs_t'(H0 + 4));
+            o = slot_next_at(o, etype_next(et), hofs_t'(H0 + VLAN_TAG_B));
           end
         end else begin
           o.res.present[HDR_VLAN1] = 1'b1;
@@ -125,7 +125,7 @@ module ita_prs_vlan
           if ((et == ETYPE_VLAN) || (et == ETYPE_QINQ)) begin
             o = slot_stop(o);
           end else begin
-            o = slot_next_at(o, etype_next(et), hofs_t'(H0 + 4));
+            o = slot_next_at(o, etype_next(et), hofs_t'(H0 + VLAN_TAG_B));
           end
         end
       end

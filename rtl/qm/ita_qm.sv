@@ -62,72 +62,72 @@ module ita_qm
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic                 init_done;
-  logic                 init_done_r;
+  logic                        init_done;
+  logic                        init_done_r;
 
   // Free list
-  logic                 fl_head_vld;
-  pdp_t                 fl_head;
-  logic                 fl_pop;
-  logic                 fl_push;
-  pdp_t                 fl_push_data;
-  logic         [PDW:0] fl_count;
+  logic                        fl_head_vld;
+  pdp_t                        fl_head;
+  logic                        fl_pop;
+  logic                        fl_push;
+  pdp_t                        fl_push_data;
+  logic         [       PDW:0] fl_count;
 
   // Enqueue and dequeue of this cycle
-  qid_t                 qe;
-  qid_t                 qd;
-  pd_cnt_t              enq_n;
-  pdp_t                 enq_tail;
-  pd_cnt_t              deq_n;
-  pdp_t                 deq_head;
-  pdp_t                 deq_nhead;
-  logic                 q_link_re;
-  logic                 bypass;
-  logic                 enq_store;
-  qm_pkt_t              enq_pkt;
+  qid_t                        qe;
+  qid_t                        qd;
+  pd_cnt_t                     enq_n;
+  pdp_t                        enq_tail;
+  pd_cnt_t                     deq_n;
+  pdp_t                        deq_head;
+  pdp_t                        deq_nhead;
+  logic                        q_link_re;
+  logic                        bypass;
+  logic                        enq_store;
+  qm_pkt_t                     enq_pkt;
 
   // RAMs
-  logic                 ds_re;
-  pdp_t                 ds_raddr;
-  qm_pkt_t              ds_rdata;
-  logic                 lk_re;
-  pdp_t                 lk_raddr;
-  pdp_t                 lk_rdata;
+  logic                        ds_re;
+  pdp_t                        ds_raddr;
+  qm_pkt_t                     ds_rdata;
+  logic                        lk_re;
+  pdp_t                        lk_raddr;
+  pdp_t                        lk_rdata;
 
   // Dequeue pipeline, stage 1
-  logic                 d1_vld_r;
-  logic                 d1_bypass_r;
-  port_t                d1_port_r;
-  queue_t               d1_queue_r;
-  qid_t                 d1_q_r;
-  pdp_t                 d1_pd_r;
-  qm_pkt_t              d1_pkt_r;
-  qm_pkt_t              d1_pkt;
-  deq_rsp_t             rsp_r;
-  cnt_evt_t             evt_enq_r;
-  cnt_evt_t             evt_deq_r;
+  logic                        d1_vld_r;
+  logic                        d1_bypass_r;
+  port_t                       d1_port_r;
+  queue_t                      d1_queue_r;
+  qid_t                        d1_q_r;
+  pdp_t                        d1_pd_r;
+  qm_pkt_t                     d1_pkt_r;
+  qm_pkt_t                     d1_pkt;
+  deq_rsp_t                    rsp_r;
+  cnt_evt_t                    evt_enq_r;
+  cnt_evt_t                    evt_deq_r;
 
   // Table access
-  logic                 ta_pend_r;
+  logic                        ta_pend_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // The stored request's vld (the pending flag is kept apart), clr (no table here clears on
   // read) and wdata (both tables are read only) are not used.
-  ta_req_t              ta_req_r;
+  ta_req_t                     ta_req_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 ta_own;
-  logic                 ta_is_q;
-  logic                 ta_bad;
-  logic                 ta_serve;
-  logic                 ta_pd_rd;
-  qid_t                 ta_q;
-  logic                 a1_vld_r;
-  logic         [  3:0] a1_tag_r;
-  logic                 a1_err_r;
-  logic                 a1_pd_r;
-  qm_ta_queue_t         a1_queue_r;
-  qm_ta_queue_t         ta_queue;
-  ta_rsp_t              ta_rsp_r;
-  qm_ta_pd_t            ta_pd;
+  logic                        ta_own;
+  logic                        ta_is_q;
+  logic                        ta_bad;
+  logic                        ta_serve;
+  logic                        ta_pd_rd;
+  qid_t                        ta_q;
+  logic                        a1_vld_r;
+  logic         [TA_TAG_W-1:0] a1_tag_r;
+  logic                        a1_err_r;
+  logic                        a1_pd_r;
+  qm_ta_queue_t                a1_queue_r;
+  qm_ta_queue_t                ta_queue;
+  ta_rsp_t                     ta_rsp_r;
+  qm_ta_pd_t                   ta_pd;
 
   // ---------------------------------------------------------------------------------------
   // Descriptor free list
@@ -271,11 +271,11 @@ module ita_qm
       rsp_r.port      <= d1_port_r;
       rsp_r.queue     <= d1_queue_r;
       rsp_r.pkt       <= d1_pkt;
-      evt_deq_r.idx   <= 8'(d1_q_r);
+      evt_deq_r.idx   <= CNT_IDX_W'(d1_q_r);
       evt_deq_r.bytes <= d1_pkt.len;
     end
     if (i_enq.vld) begin
-      evt_enq_r.idx   <= 8'(qe);
+      evt_enq_r.idx   <= CNT_IDX_W'(qe);
       evt_enq_r.bytes <= i_enq.pkt.len;
     end
   end

@@ -13,6 +13,7 @@
 // Cells are added at the enqueue and subtracted one cycle after the dequeue (the count comes
 // with the dequeued descriptor from the descriptor RAM).
 // Latency: state updated at the end of the cycle of the request; o_q_pkts is registered.
+// Handshakes: none; one enqueue and one dequeue per cycle, without ready.
 module ita_qm_queues
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -70,6 +71,12 @@ module ita_qm_queues
   pdp_t      [TQ-1:0] tail_nxt_a;
   pd_cnt_t   [TQ-1:0] pkts_nxt_a;
   cell_cnt_t [TQ-1:0] cells_nxt_a;
+  logic      [TQ-1:0] head_we;  // the queue's head changes this cycle
+  logic      [TQ-1:0] nhead_we;  // ... its descriptor after the head
+  logic      [TQ-1:0] tail_we;  // ... its tail
+  logic      [TQ-1:0] enq_hit;  // enqueue to the queue this cycle
+  logic      [TQ-1:0] deq_hit;  // dequeue from the queue this cycle
+  logic      [TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue last cycle
   pdp_t               deq_nhead_sel;
   logic               pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
   qid_t               pend_q_r;
@@ -107,12 +114,14 @@ module ita_qm_queues
     pdp_t      tail_nxt;
     pd_cnt_t   pkts_nxt;
     cell_cnt_t cells_nxt;
+    logic      link_hit;  // the link RAM data of this cycle is this queue's
 
-    assign e      = i_enq_go && (i_enq_q == qid_t'(q));
-    assign d      = i_deq_go && (i_deq_q == qid_t'(q));
-    assign dec    = i_dec_vld && (i_dec_q == qid_t'(q));
-    assign n      = pkts_r[q];
-    assign nh_eff = (pend_r && (pend_q_r == qid_t'(q))) ? i_link_rdata : nhead_r[q];
+    assign e        = i_enq_go && (i_enq_q == qid_t'(q));
+    assign d        = i_deq_go && (i_deq_q == qid_t'(q));
+    assign dec      = i_dec_vld && (i_dec_q == qid_t'(q));
+    assign n        = pkts_r[q];
+    assign link_hit = pend_r && (pend_q_r == qid_t'(q));
+    assign nh_eff   = link_hit ? i_link_rdata : nhead_r[q];
 
     always_comb begin
       head_nxt  = head_r[q];
@@ -146,32 +155,24 @@ module ita_qm_queues
     assign cells_nxt = cells_r[q] + (e ? cell_cnt_t'(i_enq_ncells) : '0) -
         (dec ? cell_cnt_t'(i_dec_ncells) : '0);
 
+    // The pointers change only with a request on the queue, the head's successor also when
+    // the link RAM data for this queue arrives (nh_eff); otherwise each next value is the
+    // register itself.
+    assign head_we[q] = e || d;
+    assign nhead_we[q] = e || d || link_hit;
+    assign tail_we[q] = e;
+
     assign head_nxt_a[q] = head_nxt;
     assign nhead_nxt_a[q] = nhead_nxt;
     assign tail_nxt_a[q] = tail_nxt;
     assign pkts_nxt_a[q] = pkts_nxt;
     assign cells_nxt_a[q] = cells_nxt;
 
-    assign o_q_pkts[q] = pkts_r[q];
+    assign enq_hit[q] = e;
+    assign deq_hit[q] = d;
+    assign dec_hit[q] = dec;
 
-    // -------------------------------------------------------------------------------------
-    // Assertions
-    // -------------------------------------------------------------------------------------
-    a_deq_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) d |-> (n != '0) || e)
-    else $error("ita_qm_queues: dequeue of empty queue %0d", q);
-    a_pkts_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(n) <= CFG.NPDS)
-    else $error("ita_qm_queues: queue %0d holds more packets than descriptors", q);
-    a_cells_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cells_r[q]) <= CFG.NCELLS)
-    else $error("ita_qm_queues: queue %0d holds more cells than the buffer", q);
-    // An empty queue holds no cells once its last dequeue has been counted.
-    a_cells_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (n == '0) && !dec && !$past(
-        d
-    ) |-> (cells_r[q] == '0))
-    else $error("ita_qm_queues: empty queue %0d holds cells", q);
+    assign o_q_pkts[q] = pkts_r[q];
   end
 
   always_ff @(posedge i_clk) begin
@@ -185,9 +186,17 @@ module ita_qm_queues
   end
 
   always_ff @(posedge i_clk) begin
-    head_r  <= head_nxt_a;
-    nhead_r <= nhead_nxt_a;
-    tail_r  <= tail_nxt_a;
+    for (int q = 0; q < TQ; q++) begin
+      if (head_we[q]) begin
+        head_r[q] <= head_nxt_a[q];
+      end
+      if (nhead_we[q]) begin
+        nhead_r[q] <= nhead_nxt_a[q];
+      end
+      if (tail_we[q]) begin
+        tail_r[q] <= tail_nxt_a[q];
+      end
+    end
   end
 
   always_comb begin
@@ -211,5 +220,25 @@ module ita_qm_queues
   a_ta_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_ta_q) < TQ)
   else $error("ita_qm_queues: table index out of range");
+
+  for (genvar q = 0; q < TQ; q++) begin : g_q_assert
+    a_deq_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        deq_hit[q] |-> (pkts_r[q] != '0) || enq_hit[q])
+    else $error("ita_qm_queues: dequeue of empty queue %0d", q);
+    a_pkts_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pkts_r[q]) <= CFG.NPDS)
+    else $error("ita_qm_queues: queue %0d holds more packets than descriptors", q);
+    a_cells_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cells_r[q]) <= CFG.NCELLS)
+    else $error("ita_qm_queues: queue %0d holds more cells than the buffer", q);
+    // An empty queue holds no cells once its last dequeue has been counted.
+    a_cells_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pkts_r[q] == '0) && !dec_hit[q] && !$past(
+        deq_hit[q]
+    ) |-> (cells_r[q] == '0))
+    else $error("ita_qm_queues: empty queue %0d holds cells", q);
+  end
 
 endmodule : ita_qm_queues

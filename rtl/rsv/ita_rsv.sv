@@ -66,8 +66,11 @@ module ita_rsv
   // -----------------------------------------------------------------------------------------
   // Stage 0: ingress port, early flags; port table and DSCP map reads
   // -----------------------------------------------------------------------------------------
-  rsv_pkt_t s0;
-  logic     s0_port_ok;
+  rsv_pkt_t  s0;
+  logic      s0_port_ok;
+  vlan_tci_t s0_tci;  // outer tag
+
+  assign s0_tci = i_res.vlan0_tci;
 
   always_comb begin
     s0 = '0;
@@ -76,8 +79,8 @@ module ita_rsv
     s0.mac_da = i_res.mac_da;
     s0.mac_sa = i_res.mac_sa;
     s0.has_tag = i_res.present[HDR_VLAN0];
-    s0.tag_vid = i_res.vlan0_tci[11:0];
-    s0.tag_pcp = i_res.vlan0_tci[15:13];
+    s0.tag_vid = s0_tci.vid;
+    s0.tag_pcp = s0_tci.pcp;
     s0.is_ip = i_res.present[HDR_IPV4] || i_res.present[HDR_IPV6];
     s0.malformed = i_res.malformed;
     s0.directed = (i_res.meta.inj_mode == INJ_DIRECTED);
@@ -88,7 +91,7 @@ module ita_rsv
     // The queue check is constant where a port has eight queues.
     /* verilator lint_off CMPCONST */
     s0.inj_bad = !s0_port_ok || (s0.directed && 32'(i_res.meta.inj_port) > cpu_port(CFG)) ||
-        (s0.directed && 32'(i_res.meta.inj_queue) > MAX_Q) || (i_res.meta.inj_mode == 2'd3);
+        (s0.directed && 32'(i_res.meta.inj_queue) > MAX_Q) || (i_res.meta.inj_mode == INJ_RESERVED);
     /* verilator lint_on CMPCONST */
     s0.len = i_res.meta.len;
     s0.trace = i_res.meta.trace;
@@ -299,27 +302,35 @@ module ita_rsv
     end
   end
 
+  logic      desc_vld_r;
+  logic      irq_trap_r;
+  pkt_desc_t desc_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_desc_vld <= 1'b0;
-      o_irq_trap <= 1'b0;
+      desc_vld_r <= 1'b0;
+      irq_trap_r <= 1'b0;
     end else begin
-      o_desc_vld <= s7_vld_r;
-      o_irq_trap <= s7_vld_r && (out_desc.action != ACT_DROP) &&
+      desc_vld_r <= s7_vld_r;
+      irq_trap_r <= s7_vld_r && (out_desc.action != ACT_DROP) &&
                     (out_desc.trap_reason != TRAP_NONE);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s7_vld_r) begin
-      o_desc <= out_desc;
+      desc_r <= out_desc;
     end
   end
 
-  // Parse-result fields for the prefix engine, the editor and the observability unit are not
-  // used by the bridging part of the resolver.
+  assign o_desc_vld = desc_vld_r;
+  assign o_irq_trap = irq_trap_r;
+  assign o_desc     = desc_r;
+
+  // Parse-result fields for the prefix engine, the editor and the observability unit, and the
+  // tag's drop eligible bit, are not used by the bridging part of the resolver.
   logic unused_res_bits;
-  assign unused_res_bits = ^i_res;
+  assign unused_res_bits = ^{i_res, s0_tci.dei};
 
   // -----------------------------------------------------------------------------------------
   // Assertions

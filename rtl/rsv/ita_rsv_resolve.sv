@@ -11,6 +11,7 @@
 // to the CPU port, queue 0, with the trap header. The replication placeholder drop is not
 // here: the resolver applies it as its final stage.
 // Latency: none (combinational); the resolver registers the result.
+// Handshakes: none.
 module ita_rsv_resolve
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -93,8 +94,7 @@ module ita_rsv_resolve
   // Egress tagging of a known unicast frame from the VLAN's untagged set.
   assign dst_untagged = i_pkt.untagged[dst_port];
 
-  function automatic vlan_op_e egress_vlan_op(logic has_tag, logic [11:0] tag_vid,
-                                              logic egress_untagged);
+  function automatic vlan_op_e egress_vlan_op(logic has_tag, vid_t tag_vid, logic egress_untagged);
     if (has_tag && egress_untagged) begin
       return VOP_POP;
     end else if (!has_tag && !egress_untagged) begin

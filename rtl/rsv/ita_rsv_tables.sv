@@ -4,14 +4,17 @@
 // packet at resolver stage 0, and the VLAN table (TBL_RSV_VLAN) and the PCP map
 // (TBL_RSV_PCP_MAP), both read at stage 1, each in a one-read one-write RAM. Table-access
 // writes execute the cycle after the request (write ports are never used by packets); a read
-// takes the table's read port in a cycle without a packet read of that table, and after 16
-// cycles of waiting raises o_ta_stall (one cycle, again every 16 cycles) so that the input
-// leaves a slot idle. TBL_RSV_NHOP and TBL_RSV_GROUP belong to the resolver but are not in
-// this release: an access to them is answered with err. An init sweep clears every table.
+// takes the table's read port in a cycle without a packet read of that table, and after
+// WAIT_CLAIM cycles of waiting raises o_ta_stall (one cycle, again every WAIT_CLAIM cycles) so
+// that the input leaves a slot idle. TBL_RSV_NHOP and TBL_RSV_GROUP belong to the resolver but
+// are not in this release: an access to them is answered with err. An init sweep clears every
+// table.
 // Latency: packet read data the cycle after its read enable; table-access response two
 // cycles after the access is served.
 // Hazard: a packet reading an entry in the cycle it is written gets the old entry; tables
 // are configuration, written by software with no ordering against traffic.
+// Handshakes: packet reads without ready; table-access request and response are one-cycle
+// pulses.
 module ita_rsv_tables
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -53,7 +56,7 @@ module ita_rsv_tables
   localparam int unsigned T_PCP = 3;
   localparam int unsigned AMAX = 12;  // widest table index (4,096 VLANs)
   localparam int unsigned WMAX = $bits(rsv_vlan_t);  // widest entry
-  localparam int unsigned WAIT_CLAIM = 16;
+  localparam int unsigned WAIT_CLAIM = TA_CLAIM_WAIT;
   localparam int unsigned CNT_W = $clog2(WAIT_CLAIM);
 
   function automatic int unsigned tbl_d(int unsigned t);
@@ -136,13 +139,13 @@ module ita_rsv_tables
     end
   end
 
-  logic            ta_vld_r;
-  logic [     3:0] ta_tag_r;
-  logic            ta_wr_r;
-  logic            ta_err_r;
-  logic [     1:0] ta_sel_r;
-  logic [AMAX-1:0] ta_idx_r;
-  logic [WMAX-1:0] ta_wdata_r;
+  logic                ta_vld_r;
+  logic [TA_TAG_W-1:0] ta_tag_r;
+  logic                ta_wr_r;
+  logic                ta_err_r;
+  logic [         1:0] ta_sel_r;
+  logic [    AMAX-1:0] ta_idx_r;
+  logic [    WMAX-1:0] ta_wdata_r;
 
   always_ff @(posedge i_clk) begin
     if (own) begin
@@ -179,7 +182,7 @@ module ita_rsv_tables
     end
   end
 
-  // Slot claim after 16 cycles of waiting.
+  // Slot claim after WAIT_CLAIM cycles of waiting.
   logic             waiting;
   logic [CNT_W-1:0] wait_cnt_r;
   logic             stall_r;
@@ -258,12 +261,12 @@ module ita_rsv_tables
   // -----------------------------------------------------------------------------------------
   // Response pipeline: stage 1 (read data cycle), stage 2 (registered response)
   // -----------------------------------------------------------------------------------------
-  logic          p1_vld_r;
-  logic          p1_err_r;
-  logic          p1_rd_r;
-  logic    [3:0] p1_tag_r;
-  logic    [1:0] p1_sel_r;
-  ta_rsp_t       rsp_r;
+  logic                   p1_vld_r;
+  logic                   p1_err_r;
+  logic                   p1_rd_r;
+  logic    [TA_TAG_W-1:0] p1_tag_r;
+  logic    [         1:0] p1_sel_r;
+  ta_rsp_t                rsp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

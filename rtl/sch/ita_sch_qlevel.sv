@@ -4,9 +4,10 @@
 // dequeue request in flight (issued last cycle, not yet counted by the queue manager), finds
 // the queues that hold a packet not yet requested and selects one through the scheduling
 // groups. This release has the strict-priority group only, with every queue a member; the
-// queue shapers and the DWRR group (below the strict-priority group) take their place in this
-// stage later, between the eligibility vector and the registered choice.
+// queue shapers and the DWRR group (below the strict-priority group) are not in this release
+// and belong in this stage, between the eligibility vector and the registered choice.
 // Latency: one cycle: i_q_pkts and i_req_hit in cycle t give o_has / o_queue in t+1.
+// Handshakes: none (levels in, registered levels out).
 // Hazard: the port's own request decided in cycle t is not in o_queue of t+1; the port stage
 // therefore never decides for the same port in two consecutive cycles.
 module ita_sch_qlevel
