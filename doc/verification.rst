@@ -28,8 +28,10 @@ Structure
      ita_cpu_agent              inject driver and trap monitor (ctrl_clk)
      ita_axil_master            AXI4-Lite master (ctrl_clk)
      ita_reg_layer              registers, indirect table access, MAC placement, counters
-     ita_core_monitor           core bus at the parser input, egress FIFO writes (probes)
+     ita_core_monitor           core bus at the parser input, parse results, collisions,
+                                egress FIFO writes (probes)
      ita_mdl_switch (dv/model)  reference model of the pipeline
+     ita_mdl_irq (dv/model)     reference model of the interrupt registers
      ita_scoreboard             per egress port and queue, in order; drop accounting
      ita_coverage               covergroups
 
@@ -69,15 +71,19 @@ Interfaces
      - CPU inject and trap streams (valid/ready held, no X)
    * - ``ita_axil_if``
      - ctrl_clk
-     - AXI4-Lite, five channels; asserts valid/payload held until ready on every channel
+     - AXI4-Lite, five channels; asserts valid/payload held until ready on every channel;
+       the interrupt output ``o_irq``
    * - ``ita_clk_rst_if``
      - core_clk, ctrl_clk
      - the reset of every domain (driven by the test), a core cycle counter, ``core_hold``
        (the testbench top stops the core clock at its low phase while it is set)
    * - ``ita_core_probe_if``
      - core_clk
-     - parser input (valid, ready, data, control), parse-result valid, exact-match lookup
-       valid, descriptor valid, egress FIFO write strobes per port
+     - parser input (valid, ready, data, control) and output ready, the parser stages'
+       same-type collision outputs, the parse result as the resolver takes it (valid and
+       record), exact-match lookup valid, descriptor valid, the table-access request bus,
+       egress FIFO writes per port (strobes, start, end, last byte, data), egress
+       back-pressure from the MACs (a port offering a beat that its MAC does not take)
 
 The classes reach the interfaces through ``ita_tb_vifs``, a class of static virtual interface
 handles that the testbench top's generate blocks fill at time zero.
@@ -102,19 +108,27 @@ Egress monitor (``ita_mac_monitor``)
 
 CPU agent (``ita_cpu_agent``)
   Injects frames behind the 16-byte inject header (or a raw header for invalid-header cases)
-  with random tvalid gaps; takes the trap stream with random tready.
+  with random tvalid gaps; takes the trap stream with random tready. A reset of the control
+  or the core domain (both reset the inject port) ends the frame being injected (tvalid
+  falls; the inject port takes the first beat after its reset as a frame's start, so the rest
+  is not sent); a frame taken from the mailbox during such a reset is not driven and is
+  handed back (``skipped``) for the test to withdraw.
 
 AXI4-Lite master and register layer (``ita_axil_master``, ``ita_reg_layer``)
-  The master raises AWVALID and WVALID after independent random delays and BREADY / RREADY
-  after random delays; every wait is bounded. The register layer reads and writes registers
-  by the names of the register map package, checks each response (OKAY, or SLVERR where the
-  test expects it), performs indirect table accesses (TA_INDEX, TA_WDATA0..3, TA_CTRL, then
-  TA_STATUS and TA_RDATA0..3; the TA_CTRL write answers SLVERR exactly on a unit error or a
-  timeout), installs MAC entries where the exact-match chapter says a lookup finds them (the
-  bucket of hash 0, else of hash 1, else the next CAM slot; the CRC-16 hashes are computed in
-  the register layer from the chapter's definition, not taken from the design's package),
-  writes the resolver tables in the resolver package's layouts, and reads the counters
-  (packets in bits 63:0, bytes in bits 127:64; index layouts of the observability package).
+  The master raises AWVALID and WVALID after independent random delays and BREADY / RREADY after
+  random delays (0 to ``delay_max``, 3; the tests ``table_writes``, ``interrupts`` and
+  ``reset_domains`` use 1); every wait is bounded. ``hold()`` keeps other callers off the bus (a
+  control reset is applied with no transaction in flight). The register layer reads and writes
+  registers by the names of the register map package, checks each response (OKAY, or SLVERR where
+  the test expects it), performs indirect table accesses (TA_INDEX, TA_WDATA0..3, TA_CTRL, then
+  TA_STATUS and TA_RDATA0..3; the TA_CTRL write answers SLVERR exactly on a unit error or a timeout;
+  TA_WDATA registers that already hold the value are not written again, as the register map keeps
+  them until written; counter reads take the response alone and skip TA_STATUS), installs MAC
+  entries where the exact-match chapter says a lookup finds them (the bucket of hash 0, else of hash
+  1, else the next CAM slot, ``alloc_mac()``; the CRC-16 hashes are computed in the register layer
+  from the chapter's definition, not taken from the design's package), writes the resolver tables in
+  the resolver package's layouts, and reads the counters (packets in bits 63:0, bytes in bits
+  127:64; index layouts of the observability package).
 
 Core-bus monitor (``ita_core_monitor``)
   Rebuilds every frame at the parser input from the words (start lane, end byte, a word
@@ -122,7 +136,15 @@ Core-bus monitor (``ita_core_monitor``)
   coverage and, while measuring, the longest runs of consecutive cycles with a new packet
   accepted at the parser input, with a parse result and with a descriptor, and the cycles
   with a start offered and not taken; counts parse results and descriptors; records the
-  first egress FIFO write per port for the latency measurement.
+  first egress FIFO write per port for the latency measurement. With ``track_res`` (set by
+  ``table_writes`` only) it pairs the n-th parse result with the n-th frame started at the
+  parser input (results leave in frame order, one per frame) and checks that the result's
+  metadata equals the frame's start-word metadata and that every lookup pair enters the
+  exact-match engine two cycles after a parse result; the result cycle of each frame is
+  ``res_of[tag]``. It rebuilds the
+  tag of every frame written into an egress FIFO (``ef_start_of``, ``ef_log``: port, tag,
+  first and last word) and counts the cycles of every stage's collision output, also with
+  egress back-pressure and with back-pressure from the buffer manager (``cg_coll``).
 
 Sequences
 ---------
@@ -161,6 +183,10 @@ directed mode to any port and queue (the CPU port included), 15% an inject heade
 aggregator must refuse (port or queue out of range, pipeline mode acting as the CPU port,
 mode 0 or 3).
 
+``ita_seq_unicast`` also has ``len_cap`` (largest frame drawn; oversize frames are not
+capped) and ``dyn_macs`` / ``dyn_pct`` (that share of the frames to a host goes to one of
+the stations whose entries ``table_writes`` writes under traffic).
+
 ``ita_bridge_setup`` is the configuration of the tests: four VLANs (untagged default VLAN,
 tagged, filtered without port 0, routed with routing enabled), hosts per port, discard, trap,
 source-discard, group and CPU-port entries in every VLAN, the router MAC register, the port
@@ -196,6 +222,24 @@ Reference model (``dv/model``)
   header in front for the CPU port (reason, ingress port, length, trace id, overridden drop;
   the timestamp bytes are not compared).
 
+MAC entries written under traffic: ``ita_mdl_tables::log_mac()`` records each write with the
+core cycle in which the exact-match engine executes it; ``predict_at(frame, cycle)`` predicts
+for the table as it stood after every write executed up to that cycle. The environment
+(``track_em``) takes the cycle from the table-access request bus (execution is the cycle
+after the request, the exact-match chapter) after checking table, index and data against the
+write the test announced (``expect_em_write()``), and marks a frame ``deferred`` when its
+destination or source MAC is one of the written stations and no error mark decides its fate
+first; once its parse result's cycle R at the resolver is known (eight cycles later, when
+every write it can see has been logged), it is predicted again at R + 4: its lookups are
+presented at R + 2 (the resolver's stage 2) and see every write executed up to two cycles
+later (the exact-match chapter's rule).
+
+``ita_mdl_irq`` models the interrupt registers of the register map chapter (status set by
+events and IRQ_SET, write-one-to-clear, mask, pending, the per-unit views, the summary and
+the level of ``o_irq``) and ``frame_events()`` the events of one frame: ingress drop for every
+drop of the aggregator, malformed for every parse result with the mark, trap for every
+descriptor that delivers a frame to the CPU port with a trap reason.
+
 Drops the model cannot time (ingress overflow, admission, buffer exhausted, no descriptor)
 make a frame ``may_lose`` in runs with back-pressure; the scoreboard reconciles them with the
 switch's counters. ``account()`` adds a frame's counts once its fate is known: receive (port,
@@ -215,20 +259,40 @@ the model's: deterministic drop reasons equal (less the frames an untimed drop t
 the sum of the untimed drop reasons equals lost plus taken frames, receive counters below the
 model's by exactly the ingress overflow drops, transmit, enqueue and dequeue counters equal,
 queue drop counters summing to the admission drops. In strict runs (line rate, parser burst,
-idle latency) every untimed count must be zero. ``finish()`` also counts the confirmed frames
-by resolver row and the frames received at the CPU port by trap reason.
+idle latency, reset_domains) every untimed count must be zero. ``finish()`` also counts the
+confirmed frames by resolver row and the frames received at the CPU port by trap reason.
+
+A deferred prediction waits (``ST_UNDECIDED``) until ``decide()`` gives it the decision for the
+table its lookups saw; it then joins its order list at the place of its frame id; a frame
+that leaves undecided is an error. For the resets of single domains ``touch()`` marks a frame
+that a reset may take: it may be lost (counted apart from the frames the drop counters
+reconcile) and, if it leaves, must leave exactly as predicted; a frame taken by a core reset
+that leaves after ``recovery()`` is an error; aborted frames are tolerated only while
+``abort_ok`` is set (a core reset ends the frame on each egress stream with an abort beat);
+``withdraw()`` takes back a frame the test never drove. ``+show_lost`` prints every lost
+frame.
 
 Coverage
 --------
 
 Covergroups of ``ita_coverage`` (Verilator ``--coverage-user``; the data file of each run is
-``$(BUILD)/test/<tb>_<cfg>/<run>.dat``; ``get_coverage()`` is not available in Verilator, so
-figures are read from the data files):
+``$(BUILD)/test/<tb>_<cfg>/<run>.dat``; ``get_coverage()`` returns 0 in Verilator, so figures
+are read from the data files with ``dv/tb/top/cov_report.sh DIR...``, which merges a folder's
+files with ``verilator_coverage --write`` and prints each coverpoint and cross with its bins
+hit and the bins not hit):
 
 * ``cg_stack``: VLAN tags x MPLS labels x start lane; L3 x extension headers x L4; L3 x
   start lane (start lane from the core-bus monitor at the parser input);
 * ``cg_drop``: every drop reason, with its class (ingress or pipeline);
-* ``cg_queue``: egress port x queue of every delivered frame, and its size class.
+* ``cg_queue``: egress port x queue of every delivered frame, and its size class;
+* ``cg_coll``: cycles with a parser stage's same-type collision output high, by stage, crossed
+  with egress back-pressure from a MAC and with back-pressure from the buffer manager;
+* ``cg_tbl``: lookups with a write of their destination entry within 8 cycles, by the offset
+  of the write's execution and the kind of write;
+* ``cg_reset``: single-domain resets by domain and whether they took a frame;
+* ``cg_irq``: interrupt event bits set by their events, masked or not.
+
+The figures of the last run are in :doc:`testplan_top`, "Cover points".
 
 What this environment does not do yet
 -------------------------------------
@@ -238,10 +302,13 @@ What this environment does not do yet
   everywhere, no priority tags), and no routed frame is forwarded in this release.
 * No learning, aging, routing, multicast or mirroring model (the design drops them in this
   release; the model predicts the placeholder drops).
-* CPU inject frames are generated by ``random_unicast`` only (3% of phase B); the inject
-  header's trace flag and id are sent but no trace record is checked (no tracer in this
-  release).
-* No table writes under traffic, no interrupt checks, no single-domain reset under traffic.
+* CPU inject frames are generated by ``random_unicast`` (3% of phase B), ``interrupts`` and
+  ``reset_domains``; the inject header's trace flag and id are sent but no trace record is
+  checked (no tracer in this release).
+* Table writes under traffic are modelled for the exact-match entries only; the resolver's
+  tables are written before traffic.
+* Counters across a reset window are not predicted: ``reset_domains`` compares the counters of
+  the phase after the resets with a baseline reading.
 * The ingress FIFOs are filled for the parser burst by stopping the core clock in the
   testbench, as the register map has no ingress hold control.
-* Coverage data is collected but no make target reads it or reports a figure yet.
+* No make target reads the coverage data yet (``dv/tb/top/cov_report.sh`` is run by hand).

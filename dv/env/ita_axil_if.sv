@@ -1,5 +1,6 @@
 // ita_axil_if: the 32-bit AXI4-Lite control bus (ctrl_clk domain) between the testbench
-// master and the switch's control slave.
+// master and the switch's control slave, and the switch's interrupt output (irq, a level in
+// the same clock domain).
 //
 // Handshakes: each of the five channels moves on a rising edge with valid and ready high; a
 // valid, once raised, holds its payload until ready (checked here for both sides).
@@ -27,6 +28,7 @@ interface ita_axil_if (
   logic [      31:0] rdata;
   logic [       1:0] rresp;
   logic              rst_n;  // the control-domain reset as the testbench drives it
+  logic              irq;  // o_irq of the switch (level, active high)
 
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(

@@ -47,6 +47,16 @@ class ita_axil_master;
     $error("axil_master: %s not answered in %0d cycles", what, timeout_cycles);
   endtask
 
+  // Keeps every other caller off the bus (a test that resets the control domain holds it, so
+  // that no transaction is in flight across the reset).
+  task hold();
+    lock.get();
+  endtask
+
+  function void unhold();
+    lock.put();
+  endfunction
+
   task write(bit [15:0] addr, bit [31:0] data, output bit [1:0] resp);
     lock.get();
     fork

@@ -14,7 +14,8 @@
 // VLAN. mirror_port (if below the port count) has the ingress mirror flag set, so its
 // forwarded frames end in the replication drop of this release. Traffic-class sources,
 // default priorities and the PCP and DSCP maps are random when randomize_tc is set, else all
-// zero.
+// zero; with write_maps clear (and randomize_tc clear) the maps are not written but left as
+// the init sweep leaves every table (zero), which the model's maps equal.
 class ita_bridge_setup;
   localparam int unsigned VID_UNTAGGED = 10;
   localparam int unsigned VID_TAGGED = 20;
@@ -33,6 +34,7 @@ class ita_bridge_setup;
 
   int unsigned hosts_per_port;
   bit          randomize_tc;
+  bit          write_maps;
   int unsigned mirror_port;  // MAC port with the ingress mirror flag, none when >= ports
   int unsigned installed;
   int unsigned not_installed;
@@ -40,6 +42,7 @@ class ita_bridge_setup;
   function new();
     hosts_per_port = 2;
     randomize_tc   = 1'b1;
+    write_maps     = 1'b1;
     mirror_port    = ita_cfg_pkg::MAX_PORTS;
     installed      = 0;
     not_installed  = 0;
@@ -102,11 +105,11 @@ class ita_bridge_setup;
     end
     for (int unsigned i = 0; i < 8; i++) begin
       t.pcp_map[i] = randomize_tc ? 3'($urandom) : 3'd0;
-      env.regs.set_pcp_map(i, t.pcp_map[i]);
+      if (write_maps || randomize_tc) env.regs.set_pcp_map(i, t.pcp_map[i]);
     end
     for (int unsigned i = 0; i < 64; i++) begin
       t.dscp_map[i] = randomize_tc ? 3'($urandom) : 3'd0;
-      env.regs.set_dscp_map(i, t.dscp_map[i]);
+      if (write_maps || randomize_tc) env.regs.set_dscp_map(i, t.dscp_map[i]);
     end
     // Router MAC
     t.router_mac = ROUTER_MAC;

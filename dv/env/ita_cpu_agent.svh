@@ -4,7 +4,12 @@
 // out.
 //
 // The inject header is ita_frame::inject_header() (inj_hdr_override for a frame with
-// inj_hdr_raw set: invalid headers).
+// inj_hdr_raw set: invalid headers). A reset of the control domain or of the core domain (both
+// reset the inject port) while a frame is being injected ends that frame: tvalid falls, the
+// rest of the frame is not sent (the inject port takes the first beat after its reset as a
+// frame's start), and the next frame starts after the reset; such frames are counted in
+// inj_aborted. A frame taken from the mailbox while either reset is asserted is not driven:
+// it goes to skipped, from which the test takes it back.
 class ita_cpu_agent;
   virtual ita_axis_if    inj_vif;
   virtual ita_axis_if    trap_vif;
@@ -17,7 +22,10 @@ class ita_cpu_agent;
   int unsigned           errors;
   longint unsigned       injected;
   longint unsigned       trapped;
+  longint unsigned       inj_aborted;
+  ita_frame              skipped                                                  [$];
   bit                    busy;
+  local longint unsigned rst_seen;  // control-clock edges seen with the reset low
 
   function new(int unsigned cpu, virtual ita_axis_if inj, virtual ita_axis_if trp,
                virtual ita_clk_rst_if cr);
@@ -32,7 +40,9 @@ class ita_cpu_agent;
     errors         = 0;
     injected       = 0;
     trapped        = 0;
+    inj_aborted    = 0;
     busy           = 1'b0;
+    rst_seen       = 0;
   endfunction
 
   task run();
@@ -45,6 +55,10 @@ class ita_cpu_agent;
     fork
       drive();
       collect();
+      forever begin
+        @(posedge inj_vif.clk);
+        if (!inj_vif.rst_n || !crif.core_rst_n) rst_seen++;
+      end
     join
   endtask
 
@@ -54,9 +68,15 @@ class ita_cpu_agent;
       byte unsigned h[16];
       byte unsigned all[$];
       int unsigned nbeats;
+      longint unsigned rst0;
+      bit cut;
       if (!mbx.try_get(f)) begin
         busy = 1'b0;
         @(posedge inj_vif.clk);
+        continue;
+      end
+      if (!inj_vif.rst_n || !crif.core_rst_n) begin
+        skipped.push_back(f);
         continue;
       end
       busy = 1'b1;
@@ -65,7 +85,9 @@ class ita_cpu_agent;
       foreach (h[i]) all.push_back(h[i]);
       foreach (f.data[i]) all.push_back(f.data[i]);
       nbeats = (all.size() + 7) / 8;
-      for (int unsigned b = 0; b < nbeats; b++) begin
+      rst0 = rst_seen;
+      cut = 1'b0;
+      for (int unsigned b = 0; b < nbeats && !cut; b++) begin
         bit [63:0] d;
         bit [ 7:0] k;
         d = '0;
@@ -82,17 +104,31 @@ class ita_cpu_agent;
           inj_vif.tvalid <= 1'b0;
           @(posedge inj_vif.clk);
         end
+        // A reset in a gap before this beat ends the frame too.
+        if ((rst_seen != rst0) || !inj_vif.rst_n || !crif.core_rst_n) begin
+          cut = 1'b1;
+          break;
+        end
         if (b == 0) f.t_first = crif.core_cycle;
         inj_vif.tvalid <= 1'b1;
         inj_vif.tdata  <= d;
         inj_vif.tkeep  <= k;
         inj_vif.tlast  <= (b == nbeats - 1);
-        do @(posedge inj_vif.clk); while (!inj_vif.tready);
+        do begin
+          @(posedge inj_vif.clk);
+          cut = (rst_seen != rst0) || !inj_vif.rst_n || !crif.core_rst_n;
+        end while (!inj_vif.tready && !cut);
       end
       inj_vif.tvalid <= 1'b0;
       inj_vif.tlast  <= 1'b0;
       f.t_last = crif.core_cycle;
-      injected++;
+      if (cut) begin
+        inj_aborted++;
+        busy = 1'b0;
+        while (!inj_vif.rst_n || !crif.core_rst_n) @(posedge inj_vif.clk);
+      end else begin
+        injected++;
+      end
     end
   endtask
 

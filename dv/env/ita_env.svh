@@ -5,21 +5,53 @@
 // send() predicts a frame with the model, hands the prediction to the scoreboard and queues
 // the frame at its port's driver (or the CPU agent). start() runs every agent and forwards
 // the monitors' frames to the scoreboard and the coverage.
+//
+// MAC entries written under traffic (track_em): the test names the MAC addresses whose entries
+// it writes (dyn_mac) and announces each write (expect_em_write) before it starts it. The
+// table-access request of each announced write is taken from the request bus (probe): its
+// table, index and data must be the announced ones, and the model logs the entry as executed
+// the cycle after the request (the exact-match chapter). A frame with such an address as its
+// destination or source, and no error mark that decides its fate first, is predicted when
+// offered but decided later: once the cycle of its
+// parse result at the resolver (R) is known, the model predicts it again for the table as its
+// lookups see it: lookups at R + 2 (the resolver's stage 2) see every write executed at
+// R + 4 or earlier (the exact-match chapter's ordering rule).
 class ita_env;
-  ita_mdl_cfg            cfg;
-  ita_mdl_switch         mdl;
-  ita_mac_driver         drv                                            [];
-  ita_mac_monitor        mon                                            [];
-  ita_cpu_agent          cpu;
-  ita_axil_master        axil;
-  ita_reg_layer          regs;
-  ita_core_monitor       core_mon;
-  ita_scoreboard         sb;
-  ita_coverage           cov;
+  // Lookups are presented two cycles after the parse result and see writes executed up to two
+  // cycles after they are presented.
+  localparam int unsigned LKP_AFTER_RES = 2;
+  localparam int unsigned WR_SEEN_AFTER_LKP = 2;
+  // A deferred frame is decided this many cycles after its parse result, when every write it
+  // can see has been taken from the request bus.
+  localparam int unsigned DECIDE_DELAY = 8;
+  typedef struct {
+    ita_pkg::table_id_e tbl;
+    int unsigned        idx;
+    ita_pkg::em_entry_t e;
+    int unsigned        kind;  // 0 install, 1 move, 2 remove (coverage)
+  } em_write_t;
+  ita_mdl_cfg cfg;
+  ita_mdl_switch mdl;
+  ita_mac_driver drv[];
+  ita_mac_monitor mon[];
+  ita_cpu_agent cpu;
+  ita_axil_master axil;
+  ita_reg_layer regs;
+  ita_core_monitor core_mon;
+  ita_scoreboard sb;
+  ita_coverage cov;
   virtual ita_clk_rst_if crif;
-  int unsigned           next_id;
-  longint unsigned       last_egress_cycle;
-  bit                    show_pred;  // +verbose: print every prediction
+  int unsigned next_id;
+  longint unsigned last_egress_cycle;
+  bit show_pred;  // +verbose: print every prediction
+  int unsigned errors;
+  // MAC entries written under traffic
+  bit track_em;
+  bit dyn_mac[bit [47:0]];
+  em_write_t em_expect[$];
+  longint unsigned em_writes_seen;
+  int unsigned em_kind_of[bit [59:0]][longint unsigned];  // kind by key and cycle
+  longint unsigned tbl_near;  // deferred frames with a write to their destination near
 
   function new(ita_cfg_pkg::cfg_t c);
     mdl  = new(c);
@@ -41,6 +73,16 @@ class ita_env;
     next_id           = 1;
     last_egress_cycle = 0;
     show_pred         = $test$plusargs("verbose");
+    core_mon.cov      = cov;
+    errors            = 0;
+    track_em          = 1'b0;
+    em_writes_seen    = 0;
+    tbl_near          = 0;
+  endfunction
+
+  function void error(string msg);
+    errors++;
+    $error("env: %s", msg);
   endfunction
 
   task start();
@@ -58,8 +100,85 @@ class ita_env;
       forward(cpu.out);
       core_mon.run();
       stack_cov();
+      watch_em_writes();
+      decide_loop();
     join_none
   endtask
+
+  // Announces a write of a MAC entry that the test is about to start (see the header).
+  function void expect_em_write(ita_pkg::table_id_e tbl, int unsigned idx, ita_pkg::em_entry_t e,
+                                int unsigned kind);
+    em_expect.push_back('{tbl: tbl, idx: idx, e: e, kind: kind});
+  endfunction
+
+  local task watch_em_writes();
+    forever begin
+      ita_pkg::ta_req_t r;
+      em_write_t w;
+      @(posedge crif.core_clk);
+      if (!track_em || em_expect.size() == 0) continue;
+      r = core_mon.vif.ta_req;
+      if (!r.vld || !r.wr) continue;
+      if (!(r.table_id inside {ita_pkg::TBL_EM_BUCKET0, ita_pkg::TBL_EM_BUCKET1,
+                               ita_pkg::TBL_EM_CAM}))
+        continue;
+      w = em_expect.pop_front();
+      if (r.table_id != w.tbl || int'(r.index) != w.idx || r.wdata != 128'(w.e))
+        error($sformatf(
+              "table-access write %s %0d data %0h on the request bus, the test wrote %s %0d %0h",
+              r.table_id.name(),
+              r.index,
+              r.wdata,
+              w.tbl.name(),
+              w.idx,
+              128'(w.e)
+              ));
+      mdl.tbl.log_mac(w.e, crif.core_cycle + 1);
+      em_kind_of[{w.e.key.vid, w.e.key.mac}][crif.core_cycle+1] = w.kind;
+      em_writes_seen++;
+    end
+  endtask
+
+  local task decide_loop();
+    forever begin
+      @(posedge crif.core_clk);
+      while (core_mon.res_log.size() > 0 &&
+             core_mon.res_log[0].cycle + DECIDE_DELAY <= crif.core_cycle) begin
+        ita_core_monitor::res_rec_t r;
+        r = core_mon.res_log.pop_front();
+        if (sb.by_tag.exists(r.tag) && sb.by_tag[r.tag].state == ita_mdl_expect::ST_UNDECIDED)
+          decide(sb.by_tag[r.tag], r.cycle);
+      end
+    end
+  endtask
+
+  // Decides a deferred frame whose parse result reached the resolver in cycle res_cycle.
+  local function void decide(ita_mdl_expect x, longint unsigned res_cycle);
+    ita_mdl_expect   y;
+    longint unsigned lkp;
+    lkp = res_cycle + LKP_AFTER_RES;
+    x.view_cycle = lkp + WR_SEEN_AFTER_LKP;
+    y = mdl.predict_at(x.frm, x.view_cycle);
+    sb.decide(x, y);
+    if (show_pred) $display("env: decided at cycle %0d: %s", x.view_cycle, x.brief());
+    // Coverage: writes of the destination entry executed near the lookup's cycle
+    if (y.parsed) begin
+      bit [59:0] k;
+      k = {12'(mdl.rsv.ingress_vid(y.pr, x.frm.src_port)), y.pr.mac_da};
+      if (em_kind_of.exists(k)) begin
+        int unsigned kinds[longint unsigned];
+        kinds = em_kind_of[k];
+        foreach (kinds[c]) begin
+          longint d;
+          d = longint'(c) - longint'(lkp);
+          if (d >= -8 && d <= 8) begin
+            tbl_near++;
+            cov.sample_tbl(int'(d), kinds[c]);
+          end
+        end
+      end
+    end
+  endfunction
 
   local task forward(mailbox#(ita_frame) m);
     forever begin
@@ -88,6 +207,16 @@ class ita_env;
   function ita_mdl_expect send(ita_frame f);
     ita_mdl_expect x;
     x = mdl.predict(f);
+    // Deferred: a frame whose fate its lookups decide (not one that an error mark at its end
+    // drops first; a truncated frame would not carry its tag to the parser input either).
+    if (dyn_mac.size() != 0 && x.parsed &&
+        !(x.reason inside {ita_pkg::DROP_OVERSIZE, ita_pkg::DROP_MAC_ERROR}) &&
+        (dyn_mac.exists(
+            x.pr.mac_da
+        ) || dyn_mac.exists(
+            x.pr.mac_sa
+        )))
+      x.deferred = 1'b1;
     if (show_pred) $display("env: predict %s", x.brief());
     sb.add(x);
     if (f.src_port == cfg.cpu_port) void'(cpu.mbx.try_put(f));
@@ -152,7 +281,7 @@ class ita_env;
 
   function int unsigned agent_errors();
     int unsigned n;
-    n = cpu.errors + axil.errors + regs.errors;
+    n = cpu.errors + axil.errors + regs.errors + core_mon.errors + errors;
     foreach (mon[p]) n += mon[p].errors;
     return n;
   endfunction

@@ -5,20 +5,26 @@
 // A table access writes TA_INDEX (and TA_WDATA0..3 for a write), then TA_CTRL, whose AXI
 // write completes when the access does (SLVERR on a timeout); TA_STATUS then tells done,
 // error and timeout, and TA_RDATA0..3 hold read data. Every unexpected response is an error.
+// TA_WDATA0..3 keep their values until written again (the register map chapter), so a write
+// skips the data registers that already hold the value; forget_wdata() drops that knowledge
+// (after a reset of the core domain, which returns them to 0, the test calls it).
 // MAC entries are placed as the exact-match chapter defines: bucket of hash 0, then of
 // hash 1, then the overflow CAM; the hashes are computed here from that definition.
 class ita_reg_layer;
   // Generator polynomials of the two bucket hashes (exact-match chapter, "Hash functions")
   localparam bit [15:0] POLY0 = 16'h8BB7;
   localparam bit [15:0] POLY1 = 16'h755B;
-  ita_axil_master    axil;
-  ita_mdl_cfg        cfg;
-  int unsigned       errors;
-  longint unsigned   ta_accesses;
+  ita_axil_master           axil;
+  ita_mdl_cfg               cfg;
+  int unsigned              errors;
+  longint unsigned          ta_accesses;
   // Ways used per bucket of each hash table, CAM slots used (what this layer installed)
-  local int unsigned used0[int unsigned];
-  local int unsigned used1[int unsigned];
-  local int unsigned cam_used;
+  local int unsigned        used0[int unsigned];
+  local int unsigned        used1[int unsigned];
+  local int unsigned        cam_used;
+  // Values of TA_WDATA0..3 as last written, where known
+  local bit          [31:0] wdata_val           [4];
+  local bit                 wdata_known         [4];
 
   function new(ita_axil_master m, ita_mdl_cfg c);
     axil        = m;
@@ -26,6 +32,7 @@ class ita_reg_layer;
     errors      = 0;
     ta_accesses = 0;
     cam_used    = 0;
+    forget_wdata();
   endfunction
 
   task write_reg(bit [15:0] addr, bit [31:0] data, bit expect_err = 1'b0);
@@ -64,8 +71,11 @@ class ita_reg_layer;
   endtask
 
   // One table access; returns the read data and whether the unit flagged an error.
+  // check_status = 0 (counter reads): TA_STATUS is not read; the TA_CTRL write's response
+  // alone must say OKAY (it says SLVERR exactly on a unit error or a timeout).
   task ta_access(ita_pkg::table_id_e tbl, int unsigned index, bit wr, bit clr, bit [127:0] wdata,
-                 output bit [127:0] rdata, output bit err, input bit expect_err = 1'b0);
+                 output bit [127:0] rdata, output bit err, input bit expect_err = 1'b0,
+                 input bit check_status = 1'b1);
     bit [31:0] ctrl;
     bit [31:0] st;
     bit [31:0] w;
@@ -73,10 +83,12 @@ class ita_reg_layer;
     rdata = '0;
     write_reg(ita_regs_pkg::REG_TA_INDEX, 32'(index));
     if (wr) begin
-      write_reg(ita_regs_pkg::REG_TA_WDATA0, wdata[31:0]);
-      write_reg(ita_regs_pkg::REG_TA_WDATA1, wdata[63:32]);
-      write_reg(ita_regs_pkg::REG_TA_WDATA2, wdata[95:64]);
-      write_reg(ita_regs_pkg::REG_TA_WDATA3, wdata[127:96]);
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (wdata_known[i] && wdata_val[i] == wdata[32*i+:32]) continue;
+        write_reg(ita_regs_pkg::REG_TA_WDATA0 + 16'(4 * i), wdata[32*i+:32]);
+        wdata_val[i]   = wdata[32*i+:32];
+        wdata_known[i] = 1'b1;
+      end
     end
     ctrl = '0;
     ctrl[ita_regs_pkg::TA_CTRL_TABLE_LSB+:ita_regs_pkg::TA_CTRL_TABLE_W] = tbl;
@@ -84,7 +96,13 @@ class ita_reg_layer;
     ctrl[ita_regs_pkg::TA_CTRL_CLR_BIT] = clr;
     axil.write(ita_regs_pkg::REG_TA_CTRL, ctrl, resp);
     ta_accesses++;
-    read_reg(ita_regs_pkg::REG_TA_STATUS, st);
+    if (check_status) begin
+      read_reg(ita_regs_pkg::REG_TA_STATUS, st);
+    end else begin
+      st = '0;
+      st[ita_regs_pkg::TA_STATUS_DONE_BIT] = (resp == ita_regs_pkg::AXI_RESP_OKAY);
+      st[ita_regs_pkg::TA_STATUS_ERR_BIT] = (resp == ita_regs_pkg::AXI_RESP_SLVERR);
+    end
     err = st[ita_regs_pkg::TA_STATUS_ERR_BIT];
     // The write of TA_CTRL answers SLVERR exactly when the unit flagged an error or the
     // access timed out.
@@ -106,6 +124,10 @@ class ita_reg_layer;
       rdata[127:96] = w;
     end
   endtask
+
+  function void forget_wdata();
+    foreach (wdata_known[i]) wdata_known[i] = 1'b0;
+  endfunction
 
   task ta_write(ita_pkg::table_id_e tbl, int unsigned index, bit [127:0] wdata);
     bit [127:0] rd;
@@ -169,33 +191,45 @@ class ita_reg_layer;
     return 128'(e);
   endfunction
 
-  // Installs an entry where the exact-match engine looks for it; returns 0 when every place
-  // is taken.
-  task install_mac(ita_pkg::em_entry_t e, output bit ok);
-    bit [59:0] key;
+  // Takes the place where the exact-match engine looks for a key: the next free way of its
+  // bucket of hash 0, else of hash 1, else the next CAM slot; ok = 0 when every place is taken.
+  function void alloc_mac(bit [59:0] key, output ita_pkg::table_id_e tbl, output int unsigned idx,
+                          output bit ok);
     int unsigned b;
-    key = {e.key.vid, e.key.mac};
     ok  = 1'b1;
+    tbl = ita_pkg::TBL_EM_CAM;
+    idx = 0;
     b   = bucket(0, key);
     if (!used0.exists(b)) used0[b] = 0;
     if (used0[b] < cfg.mac_ways) begin
-      ta_write(ita_pkg::TBL_EM_BUCKET0, b * cfg.mac_ways + used0[b], em_data(e));
+      tbl = ita_pkg::TBL_EM_BUCKET0;
+      idx = b * cfg.mac_ways + used0[b];
       used0[b]++;
       return;
     end
     b = bucket(1, key);
     if (!used1.exists(b)) used1[b] = 0;
     if (used1[b] < cfg.mac_ways) begin
-      ta_write(ita_pkg::TBL_EM_BUCKET1, b * cfg.mac_ways + used1[b], em_data(e));
+      tbl = ita_pkg::TBL_EM_BUCKET1;
+      idx = b * cfg.mac_ways + used1[b];
       used1[b]++;
       return;
     end
     if (cam_used < cfg.mac_cam) begin
-      ta_write(ita_pkg::TBL_EM_CAM, cam_used, em_data(e));
+      idx = cam_used;
       cam_used++;
       return;
     end
     ok = 1'b0;
+  endfunction
+
+  // Installs an entry where the exact-match engine looks for it; returns 0 when every place
+  // is taken.
+  task install_mac(ita_pkg::em_entry_t e, output bit ok);
+    ita_pkg::table_id_e tbl;
+    int unsigned idx;
+    alloc_mac({e.key.vid, e.key.mac}, tbl, idx, ok);
+    if (ok) ta_write(tbl, idx, em_data(e));
   endtask
 
   function void forget_macs();
@@ -255,7 +289,8 @@ class ita_reg_layer;
   task read_cnt(ita_pkg::table_id_e tbl, int unsigned index, output longint unsigned pkts,
                 output longint unsigned bytes);
     bit [127:0] d;
-    ta_read(tbl, index, d);
+    bit err;
+    ta_access(tbl, index, 1'b0, 1'b0, '0, d, err, 1'b0, 1'b0);
     cnt_decode(d, pkts, bytes);
   endtask
 

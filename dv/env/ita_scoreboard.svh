@@ -10,6 +10,16 @@
 // drop counters at the end. A lost frame that arrives later is an order error.
 // finish() ends the run: every frame still pending is lost (the same rule), and the model
 // counters are built from the final fates for check_counters().
+//
+// Deferred decisions (table writes under traffic): a prediction marked deferred waits
+// (ST_UNDECIDED) until decide() gives it the decision for the table as the frame's lookups
+// saw it; it then joins its order list at the place of its frame id. A frame that leaves
+// before it is decided is an error.
+// Resets of single domains: touch() marks a frame that a reset may take: it may be lost
+// (counted apart, not reconciled with the drop counters), and if it leaves it must leave as
+// predicted. A frame taken by a core reset (core_touched) that leaves after recovery() is an
+// error. While abort_ok is set (a core reset cuts the frames on the egress streams), aborted
+// frames are counted as tolerated. withdraw() takes back a frame the test never drove.
 class ita_scoreboard;
   // Drop reasons that the model cannot time; the switch's counts of them must equal the
   // frames lost (plus predicted drops that such a drop took first).
@@ -20,8 +30,8 @@ class ita_scoreboard;
 
   ita_mdl_switch   mdl;
   ita_mdl_expect   by_tag[int unsigned];
-  ita_mdl_expect   order_q[int unsigned]            [$];
-  ita_mdl_expect   all                          [$];
+  ita_mdl_expect   order_q[int unsigned]                                [$];
+  ita_mdl_expect   all                                              [$];
   int unsigned     errors;
   int unsigned     max_errors_shown;
   longint unsigned received;
@@ -43,6 +53,16 @@ class ita_scoreboard;
   // While set (resets asserted), aborted, cut or unknown frames are counted, not errors.
   bit              tolerant;
   longint unsigned tolerated;
+  // Deferred decisions, by tag; how many were decided and how many changed by it
+  ita_mdl_expect   undecided[int unsigned];
+  longint unsigned deferred_total;
+  longint unsigned deferred_changed;
+  // Single-domain resets: aborted frames tolerated while abort_ok; touched frames
+  bit              abort_ok;
+  bit              show_lost;  // +show_lost: print every lost frame
+  longint unsigned touched_total;
+  longint unsigned lost_touched;
+  longint unsigned withdrawn;
 
   function new(ita_mdl_switch m);
     mdl              = m;
@@ -56,6 +76,13 @@ class ita_scoreboard;
     cov              = null;
     tolerant         = 1'b0;
     tolerated        = 0;
+    deferred_total   = 0;
+    deferred_changed = 0;
+    abort_ok         = 1'b0;
+    show_lost        = $test$plusargs("show_lost");
+    touched_total    = 0;
+    lost_touched     = 0;
+    withdrawn        = 0;
   endfunction
 
   // Starts a new phase after a reset: frames still pending are lost (allowed where the
@@ -70,6 +97,11 @@ class ita_scoreboard;
         if (!y.may_lose) error($sformatf("%s lost in a reset", y.brief()));
       end
     end
+    foreach (undecided[t]) begin
+      undecided[t].state = ita_mdl_expect::ST_LOST;
+      if (!undecided[t].may_lose) error($sformatf("%s undecided at a reset", undecided[t].brief()));
+    end
+    undecided.delete();
     foreach (all[i])
     if (all[i].state == ita_mdl_expect::ST_PENDING) all[i].state = ita_mdl_expect::ST_LOST;
     all.delete();
@@ -97,11 +129,93 @@ class ita_scoreboard;
     end
     by_tag[x.frm.id] = x;
     all.push_back(x);
-    if (x.delivered()) begin
-      order_q[okey(x.dst_port, x.dst_queue, x.frm.src_port)].push_back(x);
-    end else begin
+    if (x.deferred) begin
+      x.state = ita_mdl_expect::ST_UNDECIDED;
+      undecided[x.frm.id] = x;
+      return;
+    end
+    place(x);
+  endfunction
+
+  // A decided prediction joins its order list at the place of its frame id (frames of one
+  // ingress port are offered in id order), or is counted as a predicted drop.
+  local function void place(ita_mdl_expect x);
+    int unsigned k;
+    int i;
+    if (!x.delivered()) begin
       x.state = ita_mdl_expect::ST_DROPPED;
       predicted_drops++;
+      return;
+    end
+    x.state = ita_mdl_expect::ST_PENDING;
+    k = okey(x.dst_port, x.dst_queue, x.frm.src_port);
+    i = order_q[k].size();
+    while (i > 0 && order_q[k][i-1].frm.id > x.frm.id) i--;
+    order_q[k].insert(i, x);
+  endfunction
+
+  // Gives a deferred prediction x the decision y made for the table its lookups saw.
+  function void decide(ita_mdl_expect x, ita_mdl_expect y);
+    if (x.state != ita_mdl_expect::ST_UNDECIDED) return;
+    undecided.delete(x.frm.id);
+    x.take(y);
+    deferred_total++;
+    if (x.changed) deferred_changed++;
+    place(x);
+  endfunction
+
+  // A reset may have taken x (see the header). core: a core reset.
+  function void touch(ita_mdl_expect x, bit core);
+    if (!x.touched) touched_total++;
+    x.touched  = 1'b1;
+    x.may_lose = 1'b1;
+    if (core) x.core_touched = 1'b1;
+  endfunction
+
+  // The test takes back a frame it queued and never drove (its driver was flushed).
+  function void withdraw(ita_mdl_expect x);
+    int unsigned k;
+    if (x.state == ita_mdl_expect::ST_UNDECIDED) undecided.delete(x.frm.id);
+    if (x.state == ita_mdl_expect::ST_PENDING) begin
+      k = okey(x.dst_port, x.dst_queue, x.frm.src_port);
+      foreach (order_q[k][i]) begin
+        if (order_q[k][i] == x) begin
+          order_q[k].delete(i);
+          break;
+        end
+      end
+    end
+    if (x.state == ita_mdl_expect::ST_DROPPED) predicted_drops--;
+    x.state = ita_mdl_expect::ST_WITHDRAWN;
+    withdrawn++;
+    foreach (all[i]) begin
+      if (all[i] == x) begin
+        all.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // After the recovery from a core reset: every frame the reset took that has not left is
+  // lost; if it leaves later, that is an error.
+  function void recovery();
+    foreach (order_q[k]) begin
+      for (int i = order_q[k].size() - 1; i >= 0; i--) begin
+        if (order_q[k][i].core_touched) begin
+          order_q[k][i].state = ita_mdl_expect::ST_LOST;
+          lost_touched++;
+          order_q[k].delete(i);
+        end
+      end
+    end
+    begin
+      int unsigned tags[$];
+      foreach (undecided[t]) if (undecided[t].core_touched) tags.push_back(t);
+      foreach (tags[i]) begin
+        undecided[tags[i]].state = ita_mdl_expect::ST_LOST;
+        lost_touched++;
+        undecided.delete(tags[i]);
+      end
     end
   endfunction
 
@@ -111,7 +225,11 @@ class ita_scoreboard;
     int unsigned k;
     string why;
     t = got.tag();
-    if (tolerant && (got.aborted || !by_tag.exists(t))) begin
+    if ((tolerant || abort_ok) && got.aborted) begin
+      tolerated++;
+      return;
+    end
+    if (tolerant && !by_tag.exists(t)) begin
       tolerated++;
       return;
     end
@@ -140,6 +258,23 @@ class ita_scoreboard;
             ));
       return;
     end
+    if (x.state == ita_mdl_expect::ST_UNDECIDED) begin
+      error($sformatf(
+            "port %0d: %s left before its lookups were seen at the resolver",
+            got.dst_port,
+            x.frm.brief()
+            ));
+      return;
+    end
+    if (x.state == ita_mdl_expect::ST_WITHDRAWN) begin
+      error($sformatf("port %0d: %s left, but it was never driven", got.dst_port, x.frm.brief()));
+      return;
+    end
+    if (x.state == ita_mdl_expect::ST_LOST && x.core_touched) begin
+      error($sformatf(
+            "port %0d: %s left after the recovery from a core reset", got.dst_port, x.brief()));
+      return;
+    end
     if (x.state == ita_mdl_expect::ST_LOST) begin
       error($sformatf(
             "port %0d: %s out of order (a later frame of its queue left first)",
@@ -147,7 +282,8 @@ class ita_scoreboard;
             x.brief()
             ));
       x.state = ita_mdl_expect::ST_RECEIVED;
-      lost--;
+      if (x.touched) lost_touched--;
+      else lost--;
       return;
     end
     if (got.dst_port != x.dst_port) begin
@@ -189,7 +325,12 @@ class ita_scoreboard;
   endfunction
 
   local function void mark_lost(ita_mdl_expect y, string where);
+    if (show_lost) $display("scoreboard: lost (%s): %s", where, y.brief());
     y.state = ita_mdl_expect::ST_LOST;
+    if (y.touched) begin
+      lost_touched++;
+      return;
+    end
     lost++;
     if (!y.may_lose) error($sformatf("%s lost (%s)", y.brief(), where));
   endfunction
@@ -207,7 +348,7 @@ class ita_scoreboard;
   // Frames predicted to leave and not seen yet.
   function longint unsigned pending();
     longint unsigned n;
-    n = 0;
+    n = undecided.size();
     foreach (order_q[k]) n += order_q[k].size();
     return n;
   endfunction
@@ -217,6 +358,8 @@ class ita_scoreboard;
     foreach (order_q[k]) begin
       while (order_q[k].size() > 0) mark_lost(order_q[k].pop_front(), "never left");
     end
+    foreach (undecided[t]) mark_lost(undecided[t], "its lookups were never seen");
+    undecided.delete();
     mdl.cnt.clear();
     row_count.delete();
     trap_by_reason.delete();
@@ -379,7 +522,8 @@ class ita_scoreboard;
   endfunction
 
   function string summary();
-    return $sformatf(
+    string s;
+    s = $sformatf(
         "%0d predicted, %0d received, %0d predicted drops, %0d lost, %0d tolerated, %0d errors",
         all.size(),
         received,
@@ -388,5 +532,18 @@ class ita_scoreboard;
         tolerated,
         errors
     );
+    if (deferred_total != 0)
+      s = {s, $sformatf("; %0d deferred decisions, %0d changed", deferred_total, deferred_changed)};
+    if (touched_total != 0 || withdrawn != 0)
+      s = {
+        s,
+        $sformatf(
+            "; %0d touched by resets, %0d of them lost, %0d withdrawn",
+            touched_total,
+            lost_touched,
+            withdrawn
+        )
+      };
+    return s;
   endfunction
 endclass : ita_scoreboard

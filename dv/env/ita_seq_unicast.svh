@@ -14,22 +14,29 @@
 // drawn by the solver; the others by ita_hdr_stack::fill_urandom() under the same
 // constraints, as the solver costs about 0.1 s a call), full_range_pct and beyond_pct (the
 // stack's own knobs: every header size and fragment kind; stacks past the parser's limits).
+// len_cap: largest frame drawn (0: the port's maximum); oversize frames are not capped.
+// dyn_macs and dyn_pct: that share (per cent) of the frames to a host on another port go to
+// one of the stations in dyn_macs instead (entries the table-write test changes under
+// traffic).
 // gen_inject() draws a frame
 // for the CPU inject port: 55% pipeline mode as if received on a random MAC port (to a host
 // on another port), 30% directed to a random port (the CPU port included) and queue, 15% an
 // inject header the aggregator refuses (port or queue out of range, mode 0 or 3).
 class ita_seq_unicast;
-  ita_env          env;
+  ita_env env;
   ita_bridge_setup bs;
-  int unsigned     mac_err_pct;
-  int unsigned     runt_pct;
-  int unsigned     herr_pct;
-  int unsigned     oversize_pct;
-  int unsigned     mirror_pct;
-  int unsigned     rand_pct;  // stacks drawn by the solver (randomize()), else fill_urandom()
-  int unsigned     full_range_pct;  // stacks with every header size and fragment kind
-  int unsigned     beyond_pct;  // stacks beyond the parser's limits (parse stop)
-  int unsigned     errors;
+  int unsigned mac_err_pct;
+  int unsigned runt_pct;
+  int unsigned herr_pct;
+  int unsigned oversize_pct;
+  int unsigned mirror_pct;
+  int unsigned rand_pct;  // stacks drawn by the solver (randomize()), else fill_urandom()
+  int unsigned full_range_pct;  // stacks with every header size and fragment kind
+  int unsigned beyond_pct;  // stacks beyond the parser's limits (parse stop)
+  bit [47:0] dyn_macs[$];  // stations whose entries are written under traffic
+  int unsigned dyn_pct;  // share of the frames to a host that go to one of them instead
+  int unsigned len_cap;  // largest frame drawn, 0 = the port's maximum (not oversize frames)
+  int unsigned errors;
 
   function new(ita_env e, ita_bridge_setup b);
     env            = e;
@@ -42,6 +49,8 @@ class ita_seq_unicast;
     rand_pct       = 10;
     full_range_pct = 20;
     beyond_pct     = 2;
+    dyn_pct        = 0;
+    len_cap        = 0;
     errors         = 0;
   endfunction
 
@@ -76,7 +85,8 @@ class ita_seq_unicast;
     k = $urandom_range(999);
     to_router = (k >= 945);
     oversize = (max_len < env.cfg.max_frame) && ($urandom_range(99) < oversize_pct);
-    hs.max_len = oversize ? max_len + 1 + $urandom_range(200) : max_len;
+    hs.max_len = oversize ?
+        max_len + 1 + $urandom_range(200) : (len_cap != 0 && len_cap < max_len) ? len_cap : max_len;
     hs.tag = env.new_id();
     // VLAN: untagged (default VLAN), tagged in VID_TAGGED, VID_FILTERED, an unknown VLAN or
     // (Lab-min) a VID beyond the VLAN table; frames to the router MAC mostly in VID_ROUTED.
@@ -125,7 +135,9 @@ class ita_seq_unicast;
       bit [47:0] da;
       bit [47:0] sa;
       dst = (src + 1 + $urandom_range(env.cfg.nports - 2)) % env.cfg.nports;
-      if (k < 760) da = ita_bridge_setup::host_mac(dst, $urandom_range(bs.hosts_per_port - 1));
+      if (k < 760 && dyn_macs.size() > 0 && $urandom_range(99) < dyn_pct)
+        da = dyn_macs[$urandom_range(dyn_macs.size()-1)];
+      else if (k < 760) da = ita_bridge_setup::host_mac(dst, $urandom_range(bs.hosts_per_port - 1));
       else if (k < 790) da = ita_bridge_setup::host_mac(src, $urandom_range(bs.hosts_per_port - 1));
       else if (k < 820) da = ita_bridge_setup::MAC_UNKNOWN | 48'(hs.tag);
       else if (k < 845) da = '1;

@@ -102,6 +102,7 @@ class ita_test_base;
     if (v != ita_regs_pkg::config0_value(c)) fail($sformatf("CONFIG0 register %08x", v));
     env.mdl.tbl.reset();
     env.regs.forget_macs();
+    env.regs.forget_wdata();
   endtask
 
   // Reads the counters back and compares them with the model's (scoreboard finish() first).
@@ -129,6 +130,16 @@ class ita_test_base;
     $display("%s: scoreboard: %s", name, env.sb.summary());
     $display("%s: agents: %0d AXI4-Lite writes, %0d reads, %0d table accesses", name,
              env.axil.writes, env.axil.reads, env.regs.ta_accesses);
+    begin
+      string st;
+      st = "";
+      foreach (env.core_mon.coll_cycles[k])
+      st = {st, $sformatf(" %0d", env.core_mon.coll_cycles[k])};
+      $display(
+          "%s: same-type header collisions at the parser: %0d cycles (by stage:%s), %0d of them %s",
+          name, env.core_mon.coll_total(), st, env.core_mon.coll_eg_bp_total(),
+          "with egress back-pressure from a MAC");
+    end
     if (n == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", n);
   endtask

@@ -33,6 +33,17 @@ class ita_mdl_counters;
     for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) drop[r] = '{0, 0};
   endfunction
 
+  // Subtracts a reading taken earlier (b, indexed alike): what was counted since then.
+  function void sub(ita_mdl_counters b);
+    foreach (rx[i]) rx[i] = '{rx[i].pkts - b.rx[i].pkts, rx[i].bytes - b.rx[i].bytes};
+    foreach (tx[i]) tx[i] = '{tx[i].pkts - b.tx[i].pkts, tx[i].bytes - b.tx[i].bytes};
+    foreach (enq[i]) enq[i] = '{enq[i].pkts - b.enq[i].pkts, enq[i].bytes - b.enq[i].bytes};
+    foreach (deq[i]) deq[i] = '{deq[i].pkts - b.deq[i].pkts, deq[i].bytes - b.deq[i].bytes};
+    foreach (qdrop[i])
+    qdrop[i] = '{qdrop[i].pkts - b.qdrop[i].pkts, qdrop[i].bytes - b.qdrop[i].bytes};
+    foreach (drop[i]) drop[i] = '{drop[i].pkts - b.drop[i].pkts, drop[i].bytes - b.drop[i].bytes};
+  endfunction
+
   function void add_rx(int unsigned p, int unsigned n);
     rx[p].pkts += 1;
     rx[p].bytes += n;

@@ -99,6 +99,17 @@ class ita_mdl_switch;
     return x;
   endfunction
 
+  // The prediction for the MAC table as the frame's lookups see it when their view is cycle c
+  // (every logged MAC write executed at or before c, see ita_mdl_tables).
+  function ita_mdl_expect predict_at(ita_frame f, longint unsigned c);
+    ita_mdl_expect x;
+    tbl.view_en    = 1'b1;
+    tbl.view_cycle = c;
+    x              = predict(f);
+    tbl.view_en    = 1'b0;
+    return x;
+  endfunction
+
   local function ita_mdl_expect ing_drop(ita_mdl_expect x, ita_pkg::drop_reason_e r);
     x.reason = r;
     x.drop_class = ita_mdl_expect::DCLS_ING;

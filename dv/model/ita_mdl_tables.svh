@@ -1,6 +1,13 @@
 // ita_mdl_tables: the switch's configuration and tables as the test programmed them, in the
 // reference model's own terms. The register layer writes the same contents into the switch
 // through the table-access window; the model reads them from here.
+//
+// MAC entries written while traffic runs: log_mac() records each write with the core cycle in
+// which the exact-match engine executes it (the exact-match chapter, "Ordering and
+// read-after-write forwarding": a table-access write executes the cycle after its request).
+// While view_en is set, lookup_mac() answers for the table as it stood after every logged
+// write executed at or before view_cycle (the writes a lookup sees, by that chapter's rule),
+// and for keys never logged as the table stands.
 class ita_mdl_tables;
   // Which priority field of a frame sets its traffic class (per ingress port)
   typedef enum int unsigned {
@@ -36,6 +43,15 @@ class ita_mdl_tables;
   bit                        rx_en[int unsigned];
   bit                        tx_en[int unsigned];
   int unsigned               max_len[int unsigned];
+  // MAC writes under traffic, per key in execution order, and each key's entry before them
+  typedef struct {
+    longint unsigned    cycle;
+    ita_pkg::em_entry_t e;
+  } mac_write_t;
+  mac_write_t         mac_log[bit  [59:0]] [$];
+  ita_pkg::em_entry_t mac_base[bit [59:0]];
+  bit                 view_en;
+  longint unsigned    view_cycle;
 
   function new(ita_mdl_cfg c);
     cfg = c;
@@ -46,6 +62,10 @@ class ita_mdl_tables;
   // (ports enabled, largest frame of the configuration, router MAC 0).
   function void reset();
     mac.delete();
+    mac_log.delete();
+    mac_base.delete();
+    view_en    = 1'b0;
+    view_cycle = 0;
     vlan.delete();
     port.delete();
     foreach (pcp_map[i]) pcp_map[i] = 3'd0;
@@ -76,9 +96,25 @@ class ita_mdl_tables;
     mac[mac_key(vid, m)] = e;
   endfunction
 
+  // Records a write of entry e (its key names the entry) executed in core cycle c.
+  function void log_mac(ita_pkg::em_entry_t e, longint unsigned c);
+    bit [59:0] k;
+    k = {e.key.vid, e.key.mac};
+    if (!mac_log.exists(k)) mac_base[k] = mac.exists(k) ? mac[k] : '0;
+    mac_log[k].push_back('{cycle: c, e: e});
+    mac[k] = e;
+  endfunction
+
   function bit lookup_mac(int unsigned vid, bit [47:0] m, output ita_pkg::em_entry_t e);
     bit [59:0] k;
     k = mac_key(vid, m);
+    if (view_en && mac_log.exists(k)) begin
+      e = mac_base[k];
+      foreach (mac_log[k][i]) if (mac_log[k][i].cycle <= view_cycle) e = mac_log[k][i].e;
+      if (e.valid) return 1'b1;
+      e = '0;
+      return 1'b0;
+    end
     if (mac.exists(k) && mac[k].valid) begin
       e = mac[k];
       return 1'b1;

@@ -4,7 +4,8 @@
 // Classes: ita_mdl_cfg (configuration values), ita_frame (a frame offered or received),
 // ita_mdl_parser (reference parse), ita_mdl_tables (programmed tables), ita_mdl_resolver
 // (action resolution and reason codes), ita_mdl_expect (one prediction), ita_mdl_counters
-// (expected counters) and ita_mdl_switch (the whole pipeline).
+// (expected counters), ita_mdl_switch (the whole pipeline) and ita_mdl_irq (interrupt
+// registers).
 package ita_model_pkg;
   `include "ita_mdl_cfg.svh"
   `include "ita_frame.svh"
@@ -14,4 +15,5 @@ package ita_model_pkg;
   `include "ita_mdl_expect.svh"
   `include "ita_mdl_counters.svh"
   `include "ita_mdl_switch.svh"
+  `include "ita_mdl_irq.svh"
 endpackage : ita_model_pkg

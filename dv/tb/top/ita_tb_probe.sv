@@ -1,8 +1,8 @@
 // ita_tb_probe: every hierarchical reference of the top-level testbench into the switch, in
-// one place. It drives ita_core_probe_if from the parser's input and result ports, the
-// exact-match engine's lookup input, the resolver's descriptor output and the dispatcher's
-// egress FIFO write strobes. Every reference is read only. A renamed
-// instance or signal breaks the build here, not a measurement.
+// one place. It drives ita_core_probe_if from the parser's input, output-ready, collision and
+// result signals, the exact-match engine's lookup input, the resolver's descriptor output,
+// the table-access request bus and the dispatcher's egress FIFO writes. Every reference is
+// read only. A renamed instance or signal breaks the build here, not a measurement.
 module ita_tb_probe #(
     parameter ita_cfg_pkg::cfg_t CFG = ita_cfg_pkg::CFG_EDGE
 ) (
@@ -11,17 +11,29 @@ module ita_tb_probe #(
   localparam int unsigned NP = ita_cfg_pkg::all_ports(CFG);
   localparam int unsigned DATA_W = 8 * ita_cfg_pkg::MAX_CORE_B;
   localparam int unsigned PORTS = ita_cfg_pkg::MAX_PORTS + 1;
+  localparam int unsigned STAGES = 9;
 
-  // Parser input: the core bus from the ingress aggregator
+  // Parser input: the core bus from the ingress aggregator; the parser's output ready
   assign pif.prs_vld = ita_tb_top.u_dut.u_prs.i_vld;
   assign pif.prs_rdy = ita_tb_top.u_dut.u_prs.o_rdy;
   assign pif.prs_ctl = ita_tb_top.u_dut.u_prs.i_ctl;
   assign pif.prs_data = DATA_W'(ita_tb_top.u_dut.u_prs.i_data);
-  // Parse result and packet descriptor
-  assign pif.res_vld = ita_tb_top.u_dut.u_prs.o_res_vld;
+  assign pif.prs_out_rdy = ita_tb_top.u_dut.u_prs.i_rdy;
+  // Same-type collision outputs of the parser stages (the stage interface's o_coll)
+  assign pif.prs_coll = STAGES'(ita_tb_top.u_dut.u_prs.coll);
+  // Parse result as the resolver takes it, and the packet descriptor
+  assign pif.res_vld = ita_tb_top.u_dut.u_rsv.i_res_vld;
+  assign pif.res = ita_tb_top.u_dut.u_rsv.i_res;
   assign pif.desc_vld = ita_tb_top.u_dut.u_rsv.o_desc_vld;
-  // Lookups into the exact-match engine
+  // Lookups into the exact-match engine; the table-access request as the units receive it
   assign pif.lkp_vld = ita_tb_top.u_dut.u_em.i_lkp_vld;
+  assign pif.ta_req = ita_tb_top.u_dut.u_em.i_ta_req;
   // Dispatcher writes into the core-side egress FIFOs, one strobe per port (CPU port last)
   assign pif.ef_wr = PORTS'(ita_tb_top.u_dut.u_ped.u_disp.o_wvalid);
+  assign pif.ef_sop = ita_tb_top.u_dut.u_ped.u_disp.o_wctl.sop;
+  assign pif.ef_eop = ita_tb_top.u_dut.u_ped.u_disp.o_wctl.eop;
+  assign pif.ef_last_b = 8'(ita_tb_top.u_dut.u_ped.u_disp.o_wctl.last_b);
+  assign pif.ef_data = DATA_W'(ita_tb_top.u_dut.u_ped.u_disp.o_wdata);
+  // Egress back-pressure from the MACs (port clock levels seen at the core clock edge)
+  assign pif.eg_bp = |(ita_tb_top.tx_tvalid & ~ita_tb_top.tx_tready);
 endmodule : ita_tb_probe

@@ -5,7 +5,7 @@
 // phase, ctrl 200 MHz (5 ns). Resets are driven by the test through ita_clk_rst_if; they
 // fall at 1 ps and stay low until the test releases them.
 // Plusargs: +test=NAME (random_unicast, reset_traffic, buffer_exhaust, line_rate, parser_burst,
-// idle_latency, model_parse),
+// idle_latency, model_parse, table_writes, interrupts, reset_domains),
 // +max_cycles=N core cycles before the watchdog fails the run (default 3,000,000).
 `timescale 1ps / 1ps
 module ita_tb_top;
@@ -94,7 +94,6 @@ module ita_tb_top;
   logic [NP-1:0]       tx_tlast;
   logic [NP-1:0]       tx_tuser;
   logic [NP-1:0]       tx_pause;
-  logic                irq;
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     ita_mac_rx_if rx_if (.clk(rx_clk[p]));
@@ -187,7 +186,7 @@ module ita_tb_top;
       .i_axi_rready (axil_if.rready),
       .o_axi_rdata  (axil_if.rdata),
       .o_axi_rresp  (axil_if.rresp),
-      .o_irq        (irq)
+      .o_irq        (axil_if.irq)
   );
 
   ita_tb_probe #(.CFG(CFG)) u_probe (.pif(probe_if));
@@ -245,6 +244,21 @@ module ita_tb_top;
       end
       "model_parse": begin
         ita_test_model_parse x;
+        x = new(CFG);
+        t = x;
+      end
+      "table_writes": begin
+        ita_test_table_writes x;
+        x = new(CFG);
+        t = x;
+      end
+      "interrupts": begin
+        ita_test_interrupts x;
+        x = new(CFG);
+        t = x;
+      end
+      "reset_domains": begin
+        ita_test_reset_domains x;
         x = new(CFG);
         t = x;
       end

@@ -9,7 +9,10 @@
 // counters), every counter against the model, and the switch's count of DROP_BUF_EXHAUSTED
 // at least one (the buffer holds fewer cells than were offered, so exhaustion must occur), and
 // at least one frame delivered after the release. Prints "MEASURE buffer_exhaust_drops = N
-// frames" for information.
+// frames" for information. At the end the interrupt status must hold exactly INIT_DONE, the
+// events of the delivered frames (none: bridged frames) and the buffer-exhausted event, plus
+// the ingress-drop and no-descriptor events exactly when the switch counted such drops (the
+// register map chapter, "Interrupts"; ita_mdl_irq).
 // Plusargs: +extra=N frames beyond 1.5 buffers (default 8).
 class ita_test_buffer_exhaust extends ita_test_base;
   int unsigned extra;
@@ -70,5 +73,22 @@ class ita_test_buffer_exhaust extends ita_test_base;
     $display("%s: %0d frames delivered after the release", name, env.sb.received);
     if (exhausted == 0) fail("no frame was dropped for buffer exhaustion");
     if (env.sb.received == 0) fail("no frame delivered after the release");
+    begin
+      bit [31:0] st;
+      bit [31:0] ev;
+      ev = 32'h1 << ita_mdl_irq::EV_INIT_DONE;
+      ev[ita_mdl_irq::EV_BM_EXHAUSTED] = 1'b1;
+      ev[ita_mdl_irq::EV_ING_DROP] = (dut_cnt.drop[ita_pkg::DROP_ING_OVERFLOW].pkts != 0);
+      ev[ita_mdl_irq::EV_BM_NO_PD] = (dut_cnt.drop[ita_pkg::DROP_NO_DESCRIPTOR].pkts != 0);
+      foreach (env.sb.all[i])
+      if (env.sb.all[i].state == ita_mdl_expect::ST_RECEIVED)
+        ev |= ita_mdl_irq::frame_events(env.sb.all[i], env.cfg.cpu_port);
+      env.regs.read_reg(ita_regs_pkg::REG_IRQ_STATUS, st);
+      $display("%s: IRQ_STATUS %08x, model %08x", name, st, ev);
+      if (st != ev) fail($sformatf("IRQ_STATUS %08x, model %08x", st, ev));
+      // Every bit is masked after reset; init done is sampled by the interrupts run.
+      for (int unsigned b = 0; b < 8; b++)
+      if (st[b] && ev[b] && b != ita_mdl_irq::EV_INIT_DONE) env.cov.sample_irq(b, 1'b1);
+    end
   endtask
 endclass : ita_test_buffer_exhaust

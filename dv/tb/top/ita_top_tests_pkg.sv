@@ -10,4 +10,7 @@ package ita_top_tests_pkg;
   `include "ita_test_parser_burst.svh"
   `include "ita_test_idle_latency.svh"
   `include "ita_test_model_parse.svh"
+  `include "ita_test_table_writes.svh"
+  `include "ita_test_interrupts.svh"
+  `include "ita_test_reset_domains.svh"
 endpackage : ita_top_tests_pkg
