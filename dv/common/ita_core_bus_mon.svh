@@ -101,6 +101,20 @@ class ita_core_bus_mon;
     return open_f != null;
   endfunction
 
+  // The frame whose start word was taken and whose end was not: its source port (-1 when
+  // none), the announced length and the bytes taken so far.
+  function int open_src();
+    return (open_f == null) ? -1 : int'(open_f.meta.src_port);
+  endfunction
+
+  function int unsigned open_len();
+    return (open_f == null) ? 0 : int'(open_f.meta.len);
+  endfunction
+
+  function int unsigned open_bytes();
+    return (open_f == null) ? 0 : open_f.data.size();
+  endfunction
+
   task run();
     forever begin
       @(negedge vif.clk);

@@ -1,12 +1,14 @@
 // ita_ing_env: environment of the aggregator testbench: one receive-MAC model per port, the
 // CPU inject model, the core-bus monitor with the packer and rate checks, the event monitor,
-// the core-bus ready generator and the scoreboard. Core-clock signals are sampled at the
-// falling edge of the core clock.
+// the core-bus ready generator, the table-access agent and the scoreboard, and the reset
+// domains (MAC ports, control clock, core clock) with the minimum reset length of the
+// integration chapter. Core-clock signals are sampled at the falling edge of the core clock.
 class ita_ing_env;
   virtual ita_tb_ing_mac_if vmac[$];
   virtual ita_tb_ing_inj_if vinj;
   virtual ita_tb_ing_cfg_if vcfg;
   virtual ita_core_bus_if vcore;
+  virtual ita_tb_ing_ta_if vta;
   int unsigned nports;
   int unsigned nbytes;
   int unsigned lanes;
@@ -18,6 +20,12 @@ class ita_ing_env;
   ita_inj_drv inj;
   ita_core_bus_mon mon;
   ita_ing_sb sb;
+  ita_ing_ta ta;
+  // Clock periods in ps (set by the testbench top): core, port 0 (port p: rx_ps + 3 * p),
+  // control.
+  int unsigned core_ps = 1600;
+  int unsigned rx_ps = 2560;
+  int unsigned ctrl_ps = 5000;
 
   // Core-bus ready: rdy_pct percent of the cycles in bursts of up to stall_max cycles low;
   // hold_rdy_low blocks the bus; rdy_force >= 0 (plusarg) overrides rdy_pct.
@@ -44,13 +52,15 @@ class ita_ing_env;
   int unsigned wait_src[$];
   int unsigned out_count[ita_cfg_pkg::MAX_PORTS+1];  // first words out per source
   int unsigned due_count[ita_cfg_pkg::MAX_PORTS+1];  // frames due per source
+  int unsigned end_count[ita_cfg_pkg::MAX_PORTS+1];  // frames whose last word is out
+  int unsigned end_rows[ita_cfg_pkg::MAX_PORTS+1];  // ... and their FIFO rows
   bit track_wait = 0;
   local longint last_end_t = -1;
   local int unsigned last_end_lane;
 
   function new(int unsigned nports, int unsigned nbytes, int unsigned nqueues, bit is_edge,
                virtual ita_tb_ing_inj_if vinj, virtual ita_tb_ing_cfg_if vcfg,
-               virtual ita_core_bus_if vcore);
+               virtual ita_core_bus_if vcore, virtual ita_tb_ing_ta_if vta);
     this.nports = nports;
     this.nbytes = nbytes;
     this.lanes = nbytes / 8;
@@ -60,14 +70,19 @@ class ita_ing_env;
     this.vinj = vinj;
     this.vcfg = vcfg;
     this.vcore = vcore;
+    this.vta = vta;
     inj = new(vinj);
     inj.vcore = vcore;
     mon = new(vcore, nbytes, "ing output");
     mon.keep_words = 1;
     sb = new(nports);
+    sb.nbytes = nbytes;
+    ta = new(vta, this, sb, nports);
     foreach (out_count[i]) begin
       out_count[i] = 0;
       due_count[i] = 0;
+      end_count[i] = 0;
+      end_rows[i]  = 0;
     end
   endfunction
 
@@ -82,8 +97,10 @@ class ita_ing_env;
   task start();
     foreach (mac[p]) mac[p].idle();
     inj.idle();
+    ta.idle();
     vcore.rdy <= 1'b0;
     fork
+      ta.run();
       mon.run();
       check_words();
       watch_events();
@@ -204,6 +221,10 @@ class ita_ing_env;
       while (mon.frames.size() > 0) begin
         ita_frame g;
         g = mon.frames.pop_front();
+        if (g.meta.src_port <= nports) begin
+          end_count[g.meta.src_port]++;
+          end_rows[g.meta.src_port] += (g.len() + nbytes - 1) / nbytes;
+        end
         sb.frame_out(g);
       end
       if (mon.n_err != 0) begin
@@ -211,6 +232,49 @@ class ita_ing_env;
         mon.n_err = 0;
       end
     end
+  endtask
+
+  // -------------------------------------------------------------------------------------------
+  // Reset domains: d < nports is MAC port d (rx_clk[d]), d == nports the control clock (the
+  // inject port), d == nports + 1 the core clock. A reset is changed right after a rising
+  // edge of its own clock (the unit takes its resets synchronized) and held low for at least
+  // two cycles of the block's slowest clock (integration chapter, "Resets").
+  // -------------------------------------------------------------------------------------------
+  function int unsigned dom_ps(int unsigned d);
+    if (d < nports) return rx_ps + 3 * d;
+    if (d == nports) return ctrl_ps;
+    return core_ps;
+  endfunction
+
+  function string dom_name(int unsigned d);
+    if (d < nports) return $sformatf("port %0d", d);
+    if (d == nports) return "control (inject port)";
+    return "core";
+  endfunction
+
+  // The minimum reset length in ps: two cycles of the slowest clock.
+  function int unsigned min_rst_ps();
+    int unsigned m;
+    m = (core_ps > ctrl_ps) ? core_ps : ctrl_ps;
+    for (int unsigned p = 0; p < nports; p++) if (rx_ps + 3 * p > m) m = rx_ps + 3 * p;
+    return 2 * m;
+  endfunction
+
+  // Cycles of domain d's own clock that cover the minimum reset length.
+  function int unsigned min_rst_cycles(int unsigned d);
+    return (min_rst_ps() + dom_ps(d) - 1) / dom_ps(d);
+  endfunction
+
+  task automatic dom_edge(int unsigned d);
+    if (d < nports) @(posedge vmac[d].clk);
+    else if (d == nports) @(posedge vinj.clk);
+    else @(posedge vcfg.clk);
+  endtask
+
+  task automatic dom_drive(int unsigned d, bit v);
+    if (d < nports) vmac[d].rst_n <= v;
+    else if (d == nports) vinj.rst_n <= v;
+    else vcfg.rst_n <= v;
   endtask
 
   // Wait until every expected frame came out (at most max_cycles), then some more cycles.

@@ -23,8 +23,11 @@ class ita_ing_sb;
   longint exp_rx_bytes[MAX_PORTS+1];
   int unsigned n_frames = 0;
   int unsigned n_err_frames = 0;  // frames that came out marked in error
+  int unsigned n_aborted = 0;  // frames that came out cut by a source reset
+  int unsigned n_aborted_fill = 0;  // ... with filler rows (bytes not the frame's)
+  int unsigned nbytes = 0;  // bytes of a core word (a FIFO row)
   int unsigned errors = 0;
-  bit tolerate_aborted = 0;  // a frame cut by a source reset may come out marked err
+  bit tolerate_aborted = 0;  // a frame that may drop may instead come out cut, marked err
 
   function new(int unsigned nports);
     this.nports = nports;
@@ -90,6 +93,7 @@ class ita_ing_sb;
     ita_frame    sent;
     string       msg;
     longint      ts_min;
+    bit          may;
     n_frames++;
     if (g.mac_err || g.err_trunc) n_err_frames++;
     src = g.meta.src_port;
@@ -101,7 +105,9 @@ class ita_ing_sb;
     // frames that may be lost and are not this one
     while (exp_q[src].size() > 0 && may_drop_q[src][0] && !exp_q[src][0].same_bytes(
         g, msg
-    ) && !(tolerate_aborted && g.len() == exp_q[src][0].len() && g.mac_err)) begin
+    ) && !aborted_like(
+        exp_q[src][0], g
+    )) begin
       lost++;
       lost_bytes += exp_q[src][0].len();
       lost_src[src]++;
@@ -115,11 +121,15 @@ class ita_ing_sb;
       return;
     end
     e = exp_q[src].pop_front();
-    void'(may_drop_q[src].pop_front());
+    may = may_drop_q[src].pop_front();
     sent = sent_q[src].pop_front();
-    if (tolerate_aborted && g.mac_err && !e.mac_err && g.len() == e.len()) begin
+    // only a frame that a reset of its source may have cut (its rows may all have been read
+    // before the reset was seen: then it is complete, but still marked)
+    if (may && !(e.mac_err && e.same_bytes(g, msg)) && aborted_like(e, g)) begin
       // cut by a reset of its source: completed at its announced length, marked err
       lost_src[src]++;
+      n_aborted++;
+      if (!e.same_bytes(g, msg)) n_aborted_fill++;
       return;
     end
     if (!e.same_bytes(g, msg)) begin
@@ -154,6 +164,23 @@ class ita_ing_sb;
             g.t_first
             ));
     end
+  endfunction
+
+  // g is e cut by a reset of its source (aggregator chapter, "Hazards", source reset): the
+  // frame completed with filler rows at its announced length, marked err without the
+  // truncation mark, its metadata unchanged; its first row was read before the reset (a frame
+  // whose first row had not gone out is skipped), so that row's bytes are e's.
+  function bit aborted_like(ita_frame e, ita_frame g);
+    if (!tolerate_aborted || !g.mac_err || g.err_trunc || g.len() != e.len()) return 0;
+    if (meta_diff(g.meta, e.meta) != "") return 0;
+    for (int unsigned i = 0; i < nbytes && i < e.len(); i++) if (g.data[i] !== e.data[i]) return 0;
+    return 1;
+  endfunction
+
+  // A reset of source src (its domain, or the core) reaches the frames still expected from it:
+  // each may now be lost, or come out cut and marked err (tolerate_aborted).
+  function void allow_drop(int unsigned src);
+    foreach (may_drop_q[src][i]) may_drop_q[src][i] = 1'b1;
   endfunction
 
   // Receive events count every frame put on the core bus, with its length.

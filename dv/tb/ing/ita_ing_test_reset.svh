@@ -1,7 +1,8 @@
 // ita_ing_test_reset: reset under traffic.
 // Phase 1, a port's reset: every port sends mixed frames with short gaps under random core-bus
-// back-pressure; in the middle, one port's receive domain is reset for a few of its cycles
-// (the frame it is sending is cut). Frames of the other ports must all come out. Of that
+// back-pressure; in the middle, one port's receive domain is reset (the frame it is sending
+// is cut) for at least the minimum reset length of the integration chapter (two cycles of the
+// slowest clock), as is the core reset below. Frames of the other ports must all come out. Of that
 // port, the frames sent before the reset may be lost or, when their first word was already
 // out, completed at their announced length and marked err (the specification's source-reset
 // rule); the cut frame must not come out; every frame sent after the reset must come out.
@@ -50,7 +51,13 @@ class ita_ing_test_reset extends ita_ing_test_base;
         while (!(env.vmac[rst_port].tvalid === 1'b1 && env.vmac[rst_port].tlast === 1'b0))
         @(posedge env.vmac[rst_port].clk);
         env.vmac[rst_port].rst_n <= 1'b0;
-        repeat ($urandom_range(2, 10)) @(posedge env.vmac[rst_port].clk);
+        // at least the minimum reset length (two cycles of the slowest clock)
+        repeat (env.min_rst_cycles(
+            rst_port
+        ) + $urandom_range(
+            0, 8
+        ))
+        @(posedge env.vmac[rst_port].clk);
         // frames sent from the release on must come out
         settled[rst_port] = 1;
         env.vmac[rst_port].rst_n <= 1'b1;
@@ -78,7 +85,12 @@ class ita_ing_test_reset extends ita_ing_test_base;
         env.vcfg.rst_n <= 1'b0;
         env.vcfg.init_done <= 1'b0;
         init_done = 0;
-        repeat ($urandom_range(5, 40)) @(posedge env.vcore.clk);
+        repeat (env.min_rst_cycles(
+            env.nports + 1
+        ) + $urandom_range(
+            0, 35
+        ))
+        @(posedge env.vcore.clk);
         env.vcfg.rst_n <= 1'b1;
         // forget what was in flight
         env.sb.forget_all();
@@ -129,5 +141,7 @@ class ita_ing_test_reset extends ita_ing_test_base;
     env.stall_max = 4;
     port_reset();
     core_reset();
+    $display("reset: %0d frames came out marked err after a source reset (%0d with filler rows)",
+             env.sb.n_aborted, env.sb.n_aborted_fill);
   endtask
 endclass : ita_ing_test_reset

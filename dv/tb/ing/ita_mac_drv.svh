@@ -88,14 +88,18 @@ class ita_mac_drv;
   endtask
 
   task run(ita_frame q[$]);
+    bit stop_seen;
+    stop_seen = 0;
     foreach (q[i]) begin
       int unsigned gap;
       bit done;
-      if (stopped()) begin
-        // a MAC comes out of a reset idle: 8 idle beats before the next frame
+      if (stopped() || stop_seen) begin
+        // a MAC comes out of a reset idle: 8 idle beats before the next frame (also after a
+        // reset that fell into the gap between two frames)
         idle();
         while (stopped()) @(posedge vif.clk);
         repeat (8) @(posedge vif.clk);
+        stop_seen = 0;
       end
       if (owner != null) owner.before_send(port, q[i]);
       send(q[i], done);
@@ -106,9 +110,13 @@ class ita_mac_drv;
         b = (q[i].len() + 7) / 8;
         if (gap < b * (100 - duty_pct) / duty_pct) gap = b * (100 - duty_pct) / duty_pct;
       end
+      if (!done) stop_seen = 1;
       if (gap != 0 || !done) begin
         idle();
-        repeat ((gap == 0) ? 1 : gap) @(posedge vif.clk);
+        repeat ((gap == 0) ? 1 : gap) begin
+          @(posedge vif.clk);
+          if (stopped()) stop_seen = 1;
+        end
       end
     end
     idle();

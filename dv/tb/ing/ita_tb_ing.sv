@@ -2,9 +2,9 @@
 //
 // Function: one receive-MAC model per port in its own rx_clk, the CPU inject model in
 // ctrl_clk, the core bus observed at the aggregator output (see ita_ing_env). Plusargs:
-//   +test=linerate|mixed|overflow|inject|packer|reset  +seed=N  +frames=N  +rdy_pct=N (core-bus
-//   ready percentage, overrides the test's)  +ports=N (active ports
-//   of the line-rate test)  +core_ps=N +rx_ps=N +ctrl_ps=N (clock periods in ps; port p
+//   +test=linerate|mixed|overflow|inject|packer|reset|tbl|reset_inj|reset_multi  +seed=N
+//   +frames=N  +rdy_pct=N (core-bus ready percentage, overrides the test's)  +ports=N (active
+//   ports of the line-rate test)  +core_ps=N +rx_ps=N +ctrl_ps=N (clock periods in ps; port p
 //   runs at rx_ps + 3*p so the port clocks are mutually asynchronous)  +max_cycles=N
 // A run ends with "TEST PASSED", or "TEST FAILED" and a non-zero exit; the core-cycle
 // watchdog fails a run that does not end.
@@ -42,6 +42,7 @@ module ita_tb_ing;
   ita_tb_ing_cfg_if vcfg (.clk(core_clk));
   ita_tb_ing_inj_if vinj (.clk(ctrl_clk));
   ita_core_bus_if vcore (.clk(core_clk));
+  ita_tb_ing_ta_if vta (.clk(core_clk));
 
   logic [NP-1:0] rx_rst_n;
   logic [NP-1:0] rx_tvalid;
@@ -71,7 +72,6 @@ module ita_tb_ing;
 
   logic [CFG.CORE_W-1:0] core_data;
   assign vcore.data = {{(8 * MAX_CORE_B - CFG.CORE_W) {1'b0}}, core_data};
-  ta_rsp_t ta_rsp;
 
   ita_ing #(
       .CFG(CFG)
@@ -96,8 +96,8 @@ module ita_tb_ing;
       .i_max_len     (vcfg.max_len[NP-1:0]),
       .i_init_done   (vcfg.init_done),
       .i_ts          (vcfg.ts),
-      .i_ta_req      ('0),
-      .o_ta_rsp      (ta_rsp),
+      .i_ta_req      (vta.req),
+      .o_ta_rsp      (vta.rsp),
       .o_core_vld    (vcore.vld),
       .i_core_rdy    (vcore.rdy),
       .o_core_data   (core_data),
@@ -126,7 +126,12 @@ module ita_tb_ing;
              CFG.CORE_W, IS_EDGE ? "Edge-switch" : "Lab-min");
     $display("ita_tb_ing: clock periods core %0d ps, rx %0d ps (+3 ps per port), ctrl %0d ps",
              core_ps, rx_ps, ctrl_ps);
-    env = new(NP, NBYTES, CFG.NQUEUES, IS_EDGE, vinj, vcfg, vcore);
+    vta.req = '0;
+    env = new(NP, NBYTES, CFG.NQUEUES, IS_EDGE, vinj, vcfg, vcore, vta);
+    // the periods as the clock processes take them from the plusargs
+    void'($value$plusargs("core_ps=%d", env.core_ps));
+    void'($value$plusargs("rx_ps=%d", env.rx_ps));
+    void'($value$plusargs("ctrl_ps=%d", env.ctrl_ps));
     env.rows_per_port = CFG.ING_ROWS;
     env.max_frame = CFG.MAX_FRAME_B;
     void'($value$plusargs("rdy_pct=%d", env.rdy_force));
@@ -174,6 +179,21 @@ module ita_tb_ing;
       end
       "reset": begin
         ita_ing_test_reset c;
+        c = new(env, frames);
+        t = c;
+      end
+      "tbl": begin
+        ita_ing_test_tbl c;
+        c = new(env, frames);
+        t = c;
+      end
+      "reset_inj": begin
+        ita_ing_test_reset_inj c;
+        c = new(env, frames);
+        t = c;
+      end
+      "reset_multi": begin
+        ita_ing_test_reset_multi c;
         c = new(env, frames);
         t = c;
       end

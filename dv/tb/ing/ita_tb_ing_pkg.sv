@@ -11,6 +11,7 @@ package ita_tb_ing_pkg;
   `include "ita_mac_drv.svh"
   `include "ita_inj_drv.svh"
   `include "ita_ing_sb.svh"
+  `include "ita_ing_ta.svh"
   `include "ita_ing_env.svh"
   `include "ita_ing_test_base.svh"
   `include "ita_ing_test_linerate.svh"
@@ -19,4 +20,7 @@ package ita_tb_ing_pkg;
   `include "ita_ing_test_inject.svh"
   `include "ita_ing_test_packer.svh"
   `include "ita_ing_test_reset.svh"
+  `include "ita_ing_test_tbl.svh"
+  `include "ita_ing_test_reset_inj.svh"
+  `include "ita_ing_test_reset_multi.svh"
 endpackage : ita_tb_ing_pkg

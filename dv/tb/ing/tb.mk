@@ -5,7 +5,8 @@ ing_TOP := ita_tb_ing
 ing_FILES := -F rtl/pkg/pkg.f -F rtl/common/common.f -F rtl/ing/ing.f \
              -F dv/common/files.f -F dv/tb/ing/files.f
 ing_CFGS := edge lab
-ing_RUNS := linerate ratio mixed mixed_slowrx overflow inject packer reset
+ing_RUNS := linerate ratio mixed mixed_slowrx overflow inject packer reset tbl reset_inj \
+  reset_multi
 ing_VFLAGS := --timescale 1ps/1ps
 ing_ARGS_linerate := +test=linerate +seed=1 +frames=400
 ing_ARGS_linerate_lab := +ports=2
@@ -17,3 +18,6 @@ ing_ARGS_overflow := +test=overflow +seed=5
 ing_ARGS_inject := +test=inject +seed=6 +frames=100
 ing_ARGS_packer := +test=packer +seed=7 +frames=40
 ing_ARGS_reset := +test=reset +seed=8 +frames=80
+ing_ARGS_tbl := +test=tbl +seed=9 +frames=40
+ing_ARGS_reset_inj := +test=reset_inj +seed=10 +frames=60
+ing_ARGS_reset_multi := +test=reset_multi +seed=12 +frames=25

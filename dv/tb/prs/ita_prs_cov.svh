@@ -7,7 +7,8 @@
 // A collision is counted from the placement, as the specification defines it: two frames in
 // one word (the tail of one, the head of the next) both have bytes that one stage reads
 // (Ethernet 0..13, a tag 0..3, a label entry 0..4, IPv4 its whole header, IPv6 0..39, an
-// extension header 0..3, TCP 0..13, UDP 0..3) in that word.
+// extension header 0..3, TCP 0..13, UDP 0..3) in that word; a word has at most one collision,
+// at the first such stage (the stages after it see the word once per frame).
 class ita_prs_cov;
   localparam int unsigned NSTAGES = 9;  // Ethernet, tag, tag, label, label, L3, ext, ext, L4
 
@@ -26,6 +27,7 @@ class ita_prs_cov;
   int unsigned n_coll = 0;
   int unsigned n_coll_bp = 0;
   int unsigned n_coll_stage[NSTAGES];
+  int unsigned n_coll_bp_stage[NSTAGES];  // ... with output back-pressure
   int unsigned n_stack_lane[3][3][3][3][3][MAX_LANES];
 
   covergroup cg_stack;
@@ -50,7 +52,10 @@ class ita_prs_cov;
     this.nbytes = nbytes;
     cg_stack = new();
     cg_coll = new();
-    foreach (n_coll_stage[i]) n_coll_stage[i] = 0;
+    foreach (n_coll_stage[i]) begin
+      n_coll_stage[i] = 0;
+      n_coll_bp_stage[i] = 0;
+    end
   endfunction
 
   // Stage of a presence bit, and the bytes of a header (of len bytes) that the stage reads.
@@ -96,39 +101,58 @@ class ita_prs_cov;
     cg_stack.sample();
   endfunction
 
-  // Same-type collisions between consecutive frames a (tail) and b (head) in the word they
-  // share; bp: the output was back-pressured around b's first word.
-  function void sample_pair(ita_frame a, ita_frame b, bit bp);
+  // Stages at which frames a (tail) and b (head) collide when a starts at bus byte a0 and b
+  // at bus byte b0: bit s is set when b starts in the word that holds a's last byte and both
+  // have bytes that stage s reads in that word (the bench's own view of the placement, from
+  // the headers the reference model found).
+  static function bit [NSTAGES-1:0] coll_mask(ita_frame a, longint a0, ita_frame b, longint b0,
+                                              int unsigned nbytes);
     longint w;
-    bit hit[NSTAGES];
-    if (a.exp == null || b.exp == null) return;
-    w = (a.abs_start + a.len() - 1) / nbytes;
-    if (b.abs_start / nbytes != w) return;
-    foreach (hit[i]) hit[i] = 0;
+    bit [NSTAGES-1:0] hit;
+    hit = '0;
+    if (a.exp == null || b.exp == null) return hit;
+    w = (a0 + a.len() - 1) / nbytes;
+    if (b0 / nbytes != w || b0 < a0 + a.len()) return hit;
     foreach (a.exp.hdr_bit[i]) begin
       longint lo;
       longint hi;
       if (a.exp.hdr_bit[i] == HDR_PAYLOAD) continue;
-      lo = a.abs_start + a.exp.hdr_off[i];
+      lo = a0 + a.exp.hdr_off[i];
       hi = lo + read_len(a.exp.hdr_bit[i], a.exp.hdr_len[i]) - 1;
       if (hi / nbytes < w || lo / nbytes > w) continue;
       foreach (b.exp.hdr_bit[j]) begin
         longint blo;
         if (b.exp.hdr_bit[j] == HDR_PAYLOAD) continue;
         if (stage_of(b.exp.hdr_bit[j]) != stage_of(a.exp.hdr_bit[i])) continue;
-        blo = b.abs_start + b.exp.hdr_off[j];
-        if (blo / nbytes == w) hit[stage_of(a.exp.hdr_bit[i])] = 1;
+        blo = b0 + b.exp.hdr_off[j];
+        if (blo / nbytes == w) hit[stage_of(a.exp.hdr_bit[i])] = 1'b1;
       end
     end
-    foreach (hit[s]) begin
-      if (!hit[s]) continue;
-      coll_stage = s;
-      coll_bp = bp;
-      n_coll++;
-      if (bp) n_coll_bp++;
-      n_coll_stage[s]++;
-      cg_coll.sample();
-    end
+    return hit;
+  endfunction
+
+  // The stage at which a word with the overlaps m has its collision: the first one in chain
+  // order. The head frame is held there and every later stage sees the word once per frame
+  // (header parser chapter, "Same-type collision": further down the word passes twice), so
+  // a later overlap in the same word is no collision. NSTAGES when m is empty.
+  static function int unsigned first_coll(bit [NSTAGES-1:0] m);
+    for (int unsigned s = 0; s < NSTAGES; s++) if (m[s]) return s;
+    return NSTAGES;
+  endfunction
+
+  // Same-type collision between consecutive frames a (tail) and b (head) in the word they
+  // share; bp: the output was back-pressured around b's first word.
+  function void sample_pair(ita_frame a, ita_frame b, bit bp);
+    int unsigned s;
+    s = first_coll(coll_mask(a, a.abs_start, b, b.abs_start, nbytes));
+    if (s == NSTAGES) return;
+    coll_stage = s;
+    coll_bp = bp;
+    n_coll++;
+    if (bp) n_coll_bp++;
+    n_coll_stage[s]++;
+    if (bp) n_coll_bp_stage[s]++;
+    cg_coll.sample();
   endfunction
 
   // Header stacks seen at every start lane of the word.
@@ -152,7 +176,20 @@ class ita_prs_cov;
     $display("coverage: %0d frames, %0d header stacks seen, %0d of them at all %0d start lanes",
              n_frames, stacks, stacks_all_lanes(lanes), lanes);
     $display("coverage: %0d frames started in a shared word", n_shared);
-    $display("coverage: %0d same-type collisions, %0d with output back-pressure, by stage %p",
-             n_coll, n_coll_bp, n_coll_stage);
+    $display("coverage: %0d same-type collisions, %0d with output back-pressure", n_coll,
+             n_coll_bp);
+    $display("coverage: same-type collisions by stage: %s", by_stage(n_coll_stage));
+    $display("coverage: ... with output back-pressure: %s", by_stage(n_coll_bp_stage));
+  endfunction
+
+  // Per-stage counts as text, stage names first.
+  static function string by_stage(int unsigned n[NSTAGES]);
+    string nm[NSTAGES] = '{"eth", "tag0", "tag1", "label0", "label1", "l3", "ext0", "ext1", "l4"};
+    string s = "";
+    for (int unsigned k = 0; k < NSTAGES; k++) begin
+      if (k != 0) s = {s, ", "};
+      s = {s, $sformatf("%s %0d", nm[k], n[k])};
+    end
+    return s;
   endfunction
 endclass : ita_prs_cov

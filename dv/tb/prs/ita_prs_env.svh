@@ -8,6 +8,7 @@ class ita_prs_env;
   virtual ita_core_bus_if vout;
   virtual ita_prs_res_if vres;
   virtual ita_tb_prs_rst_if vrst;
+  virtual ita_tb_prs_probe_if vprb;
   int unsigned nbytes;
   int unsigned lanes;
   bit is_edge;  // the main configuration (targets apply)
@@ -34,17 +35,22 @@ class ita_prs_env;
   int unsigned n_hold = 0;  // cycles with the hold raised
   int unsigned n_hold_wait = 0;  // hold cycles while a frame's result was due
   bit in_reset = 0;
+  // Cycles in which each stage raised its collision output (probe), out of reset. A pass that
+  // waits (result hold, a collision further down) keeps it high for more than one cycle, so a
+  // stage's count is at least the number of collisions it served.
+  int unsigned coll_cyc[ita_prs_cov::NSTAGES];
   longint ret_at[$];  // cycle at which each held credit may return
   longint res_t[$];  // cycle of each result
   bit rdy_low[longint];  // cycles with the output not ready
 
   function new(virtual ita_core_bus_if vin, virtual ita_core_bus_if vout,
-               virtual ita_prs_res_if vres, virtual ita_tb_prs_rst_if vrst, int unsigned nbytes,
-               bit is_edge);
+               virtual ita_prs_res_if vres, virtual ita_tb_prs_rst_if vrst,
+               virtual ita_tb_prs_probe_if vprb, int unsigned nbytes, bit is_edge);
     this.vin = vin;
     this.vout = vout;
     this.vres = vres;
     this.vrst = vrst;
+    this.vprb = vprb;
     this.nbytes = nbytes;
     this.lanes = nbytes / 8;
     this.is_edge = is_edge;
@@ -54,6 +60,7 @@ class ita_prs_env;
     sb = new(drv, nbytes);
     cov = new(nbytes);
     credits = DESC_CREDITS;
+    foreach (coll_cyc[k]) coll_cyc[k] = 0;
   endfunction
 
   task start();
@@ -70,6 +77,7 @@ class ita_prs_env;
       return_credits();
       check_reset_outputs();
       watch_rdy();
+      watch_coll();
     join_none
   endtask
 
@@ -188,6 +196,18 @@ class ita_prs_env;
     end
   endtask
 
+  task watch_coll();
+    forever begin
+      @(negedge vprb.clk);
+      if (in_reset || vrst.rst_n !== 1'b1) continue;
+      for (int unsigned k = 0; k < ita_prs_cov::NSTAGES; k++) begin
+        if (vprb.coll[k] === 1'b1) coll_cyc[k]++;
+        else if (vprb.coll[k] !== 1'b0)
+          sb.error($sformatf("collision output of stage %0d unknown", k));
+      end
+    end
+  endtask
+
   // Output back-pressure while a word taken at cycle t can be in the parse pipeline.
   function bit bp_near(longint t);
     for (longint c = t; c <= t + 10; c++) if (rdy_low.exists(c)) return 1;
@@ -258,5 +278,7 @@ class ita_prs_env;
              drv.n_stall, sb.n_malformed, n_no_credit);
     $display("prs env: %0d result-hold cycles, %0d of them with a frame in flight", n_hold,
              n_hold_wait);
+    $display("prs env: cycles with a stage's collision output high (probe): %s",
+             ita_prs_cov::by_stage(coll_cyc));
   endfunction
 endclass : ita_prs_env

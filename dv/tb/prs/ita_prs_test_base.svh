@@ -19,6 +19,10 @@ virtual class ita_prs_test_base;
 
   pure virtual task body();
 
+  // Checks of a test after the drain and the coverage sampling.
+  virtual function void post_check();
+  endfunction
+
   // Random metadata: the parser passes it through unchanged, whatever it holds.
   function sop_meta_t rand_meta(int unsigned len);
     sop_meta_t m;
@@ -92,7 +96,33 @@ virtual class ita_prs_test_base;
     env.cov.report(env.lanes);
     env.report();
     if (n_solved != 0) $display("%s: %0d header stacks from randomize()", name, n_solved);
+    check_coll_probe();
+    post_check();
   endtask
+
+  // Every run: the stages' collision outputs (probe) against the collisions counted from the
+  // placement. Each counted collision raises a collision output in at least one cycle (a
+  // word that also carries a header the model does not report, e.g. a truncated one, may
+  // collide at an earlier stage, so the totals are compared); where the chapter excludes a
+  // collision (inner tag and second extension header on Edge-switch, every stage on Lab-min)
+  // the output is never raised.
+  function void check_coll_probe();
+    int unsigned n_probe = 0;
+    int unsigned n_count = 0;
+    for (int unsigned s = 0; s < ita_prs_cov::NSTAGES; s++) begin
+      n_probe += env.coll_cyc[s];
+      n_count += env.cov.n_coll_stage[s];
+      if (!env.is_edge || s == 2 || s == 7) begin
+        require(env.coll_cyc[s] == 0, $sformatf(
+                "collision output of stage %0d high in %0d cycles where the chapter excludes one",
+                s,
+                env.coll_cyc[s]
+                ));
+      end
+    end
+    require(n_probe >= n_count, $sformatf(
+            "collision outputs high in %0d cycles for %0d collisions counted", n_probe, n_count));
+  endfunction
 
   function void require(bit cond, string what);
     if (!cond) env.sb.error({name, ": ", what});

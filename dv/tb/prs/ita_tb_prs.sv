@@ -2,7 +2,8 @@
 //
 // Function: drives ita_prs directly with the core-bus protocol and checks its word output
 // and parse results (see ita_prs_env). The test is chosen by plusargs:
-//   +test=corpus|random|collide|backpressure|reset|latency|rate   +seed=N   +frames=N
+//   +test=corpus|random|collide|backpressure|reset|latency|rate|coll_stage   +seed=N
+//   +frames=N (coll_stage: frame pairs per stage)
 //   +corpus=<file> (default tests/cases/prs_corpus.txt)   +max_cycles=N (watchdog)
 // A run ends with "TEST PASSED", or "TEST FAILED" (then $finish, so that its coverage data
 // are written; the run script fails it on that line); the cycle watchdog fails a run that
@@ -24,6 +25,7 @@ module ita_tb_prs;
   ita_core_bus_if vout (.clk(clk));
   ita_prs_res_if vres (.clk(clk));
   ita_tb_prs_rst_if vrst (.clk(clk));
+  ita_tb_prs_probe_if vprb (.clk(clk));
 
   longint cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
@@ -57,6 +59,9 @@ module ita_tb_prs;
       .o_irq_malformed(vres.irq_malformed)
   );
 
+  // Probe: the stages' same-type collision outputs (the chapter's stage interface, o_coll).
+  assign vprb.coll = u_dut.coll;
+
   ita_prs_env  env;
   int unsigned max_cycles = 3_000_000;
 
@@ -74,7 +79,7 @@ module ita_tb_prs;
     void'($urandom(seed));
     $display("ita_tb_prs: test %s, seed %0d, %0d-bit core, %s", test_name, seed, CFG.CORE_W,
              IS_EDGE ? "Edge-switch" : "Lab-min");
-    env = new(vin, vout, vres, vrst, NBYTES, IS_EDGE);
+    env = new(vin, vout, vres, vrst, vprb, NBYTES, IS_EDGE);
     vrst.rst_n = 1'b0;
     env.start();
     repeat (10) @(posedge clk);
@@ -116,6 +121,11 @@ module ita_tb_prs;
         c = new(env, frames, CFG.NPORTS);
         t = c;
       end
+      "coll_stage": begin
+        ita_prs_test_coll_stage c;
+        c = new(env, frames, CFG.NPORTS);
+        t = c;
+      end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
@@ -125,11 +135,17 @@ module ita_tb_prs;
     if (test_name == "collide" && IS_EDGE) begin
       t.require(env.cov.n_coll_bp >= 20, $sformatf(
                 "only %0d same-type collisions under back-pressure", env.cov.n_coll_bp));
+      // the pinned Ethernet / IPv6 / extension-header pairs
+      t.require(env.cov.n_coll_bp_stage[6] >= 20, $sformatf(
+                "only %0d first-extension-header collisions under back-pressure",
+                env.cov.n_coll_bp_stage[6]
+                ));
     end
     if (test_name == "collide" && !IS_EDGE) begin
       t.require(env.cov.n_coll == 0, "a same-type collision counted on a 128-bit word");
     end
-    if (test_name == "random" || test_name == "backpressure" || test_name == "collide") begin
+    if (test_name == "random" || test_name == "backpressure" || test_name == "collide" ||
+        test_name == "coll_stage") begin
       t.require(env.n_hold_wait > 0, "the result hold never met a frame in flight");
     end
     if (test_name == "backpressure") begin

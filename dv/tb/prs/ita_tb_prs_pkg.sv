@@ -17,4 +17,5 @@ package ita_tb_prs_pkg;
   `include "ita_prs_test_reset.svh"
   `include "ita_prs_test_latency.svh"
   `include "ita_prs_test_rate.svh"
+  `include "ita_prs_test_coll_stage.svh"
 endpackage : ita_tb_prs_pkg
