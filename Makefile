@@ -5,7 +5,10 @@
 #   make corpus                  regenerate tests/cases/ with scapy
 #
 # Every build product goes under $(BUILD). A testbench registers itself in a file
-# dv/tb/<name>/tb.mk (see dv/tb/README.rst).
+# dv/tb/<name>/tb.mk: it appends its name to TB_NAMES and sets <tb>_TOP (top module),
+# <tb>_FILES (file lists), <tb>_CFGS (edge, lab), <tb>_RUNS (runs in every configuration),
+# optionally <tb>_RUNS_<cfg> (runs in one configuration), <tb>_ARGS_<run> and
+# <tb>_ARGS_<run>_<cfg> (plusargs) and <tb>_VFLAGS (extra Verilator options).
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -30,7 +33,7 @@ RTL_F := rtl/ita_esw.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal corpus corpus-check \
-  clean synth synth-lab pnr
+  clean synth synth-lab synth-unit pnr cover-points
 all: lint test elab
 
 # ---------------------------------------------------------------------------------------------
@@ -120,6 +123,11 @@ test:
 .PHONY: test-run
 test-run: $(TEST_RESULTS)
 
+# cover-points: the bins hit by the top-level runs' covergroups (after make test TB=top); not
+# the line and branch coverage target of the requirements, which is not built
+cover-points:
+	dv/tb/top/cov_report.sh $(BUILD)/test/top_edge $(BUILD)/test/top_lab
+
 # ---------------------------------------------------------------------------------------------
 # formal: SymbiYosys proofs of the small control cells (dv/formal); every task must end PASS
 # ---------------------------------------------------------------------------------------------
@@ -143,8 +151,8 @@ corpus-check:
 # ---------------------------------------------------------------------------------------------
 # synth / pnr: the OpenROAD flow on ASAP7 (outside the per-landing CI)
 # ---------------------------------------------------------------------------------------------
-FLOW_HOME ?= /opt/orfs/flow
-FLOW = $(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS) \
+# FLOW_HOME is the OpenROAD-flow-scripts flow folder, taken from the environment.
+FLOW = $(if $(FLOW_HOME),,$(error FLOW_HOME is not set: the OpenROAD flow folder))$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS) \
   FLOW_VARIANT=ita WORK_HOME=$(abspath $(BUILD))/flow/$(1) DESIGN_CONFIG=$(abspath syn/$(1)/config.mk)
 
 synth:
@@ -153,9 +161,20 @@ synth:
 synth-lab:
 	$(call FLOW,lab) synth
 
+# The smallest configuration synthesizes to far more than 40,000 cells, so the release
+# layout is to run unit by unit; that flow is not built yet, and the target says so and fails.
 pnr:
-	$(call FLOW,lab) route
-	syn/check_pnr.sh $(BUILD)/flow/lab
+	@echo "pnr: FAILED: the unit-by-unit layout flow of Lab-min is not built (README, Known issues)"
+	@exit 1
+
+# synth-unit: one core unit alone, Edge-switch configuration, ASAP7 slow corner, through
+# flow step UNIT_STEP (floorplan, place, cts or grt); UNIT = prs em rsv qm sch ing bm ped.
+# syn/unit/summary.sh prints the setup figures and fails on a missing report or a
+# negative worst slack.
+UNIT_STEP ?= floorplan
+synth-unit:
+	$(call FLOW,unit) UNIT=$(UNIT) $(UNIT_STEP)
+	syn/unit/summary.sh $(abspath $(BUILD))/flow/unit $(UNIT_STEP) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -23,6 +23,7 @@ it says so.
    obs
    registers
    integration
+   implementation
    verification
    testplan_front
    testplan_top

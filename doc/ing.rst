@@ -554,7 +554,7 @@ Run on this RTL:
   both configurations), clean.
 * ``make test TB=ing CFG="edge lab"`` (the aggregator testbench, written by another engineer
   from this chapter; chapter "Test plan: front end (aggregator and parser)"): all 16 runs
-  pass. Its run ``packer`` measures the words per cycle with every source holding frames of
+  of that time pass (the test plan lists the runs added since, which CI runs). Its run ``packer`` measures the words per cycle with every source holding frames of
   60 to 300 bytes after the core bus is released: on Edge-switch 645 words, 644 ready cycles
   with two sources waiting or a frame open and none without a word, 224 of 225 starts on the
   lane after the previous end (the first start after the release excluded); on Lab-min 153

@@ -595,8 +595,12 @@ Every concurrent assertion is disabled in reset.
 Known limitations and open points
 ---------------------------------
 
-* No synthesis or timing run has been made of the present RTL; the logic depth above is
-  reasoned. The one placement result known is of an earlier version (above).
+* Timing was measured on the parser alone (implementation chapter, ``make synth-unit
+  UNIT=prs``): the shipped Edge mask meets 625 MHz at the slow corner after placement (worst
+  slack +118.8 ps), clock-tree synthesis (+0.5 ps, on the ``o_rdy`` output path against its
+  20 percent output delay; +104 ps register to register) and global routing (+42.1 ps);
+  detailed routing and the whole design were not run. ``o_rdy`` to ING is a combinational
+  path whose full budget only a whole-design run shows.
 * The record carries both slots' full result fields at every registered boundary (about
   2,100 bits per boundary); fields that a stage does not yet write are constant and should be
   removed by synthesis; the remaining area has not been measured.
@@ -620,7 +624,8 @@ Run by the designer, on the RTL as it stands:
   ``ita_esw_lab``) clean; ``verible-verilog-format --verify`` clean on every file of
   ``rtl/prs``.
 * ``make test TB=prs CFG=edge`` and ``CFG=lab``: 14 of 14 runs pass (corpus, random, collide,
-  backpressure, reset, latency, rate); the parser testbench and its corpus are written from
+  backpressure, reset, latency, rate); the front-end test plan lists the runs added since
+  (``coll_stage``), which CI runs; the parser testbench and its corpus are written from
   this specification by the front-end verification work, not by the designer.
 
 Not run by the designer: the Yosys structural check (``make elab``), coverage, formal, mutants,

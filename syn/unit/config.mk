@@ -1,0 +1,42 @@
+# OpenROAD flow settings for one Itasca-ESW unit alone, Edge-switch configuration
+# (make synth-unit UNIT=<unit>, unit one of prs em rsv qm sch ing bm ped). One config for
+# every unit: the top is the unit's wrapper syn/unit/ita_unit_<unit>.sv, which instantiates
+# the unit with CFG = CFG_EDGE; the constraints are syn/unit/ita_unit.sdc. Settings otherwise
+# as syn/edge/config.mk.
+ITA_UNITS = prs em rsv qm sch ing bm ped
+ifeq ($(filter $(UNIT),$(ITA_UNITS)),)
+$(error UNIT must be one of: $(ITA_UNITS))
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = ita_unit_$(UNIT)
+export DESIGN_NICKNAME = ita_unit_$(UNIT)
+export ITA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export VERILOG_FILES = $(shell $(ITA_ROOT)/syn/flist.sh $(ITA_ROOT)/rtl/ita_esw.f) \
+  $(ITA_ROOT)/syn/ram/ita_ram_1p_asap7.sv $(ITA_ROOT)/syn/ram/ita_ram_rf_asap7.sv \
+  $(ITA_ROOT)/syn/unit/ita_unit_$(UNIT).sv
+export VERILOG_DEFINES = -DITA_ASAP7 -DSYNTHESIS
+export SDC_FILE = $(ITA_ROOT)/syn/unit/ita_unit.sdc
+export SYNTH_HDL_FRONTEND = slang
+# -noabc leaves out only the generic ABC pass inside Yosys' synth script; the flow's own ABC
+# mapping to the ASAP7 cells (speed script, delay target from the SDC) runs all the same.
+export SYNTH_ARGS = -noabc
+# The flow already reads with --ignore-assertions (concurrent assertions are for simulation).
+export ADDER_MAP_FILE :=
+
+# The platform's RAM macros that the RAM map uses.
+ITA_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+  fakeram7_128x64 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(ITA_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ITA_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Slow corner for setup timing; the fast corner is read too.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,76 @@
+// ita_unit_bm: synthesis and timing top of the buffer manager alone, in the Edge-switch
+// configuration (make synth-unit UNIT=bm).
+//
+// Function: instantiates ita_bm with CFG = CFG_EDGE; every port of the unit is a port of this
+// module, unchanged, so that the unit SDC puts its input and output delays on the unit's own
+// ports. No logic of its own.
+// Latency and handshakes: those of ita_bm.
+module ita_unit_bm
+  import ita_cfg_pkg::*;
+  import ita_pkg::*;
+#(
+    localparam cfg_t CFG = CFG_EDGE
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Words from the parser
+    input  logic                          i_vld,
+    output logic                          o_rdy,
+    input  logic         [CFG.CORE_W-1:0] i_data,
+    input  core_ctl_t                     i_ctl,
+    // Descriptors, credits
+    input  logic                          i_desc_vld,
+    input  pkt_desc_t                     i_desc,
+    output logic                          o_res_credit,
+    // Queue manager
+    output enq_req_t                      o_enq,
+    input  pd_cnt_t                       i_pd_free,
+    // Cell reads
+    input  cell_rd_req_t                  i_rd_req,
+    output cell_rd_rsp_t                  o_rd_rsp,
+    output logic         [CFG.CORE_W-1:0] o_rd_data,
+    output logic                          o_rd_hold,
+    // Table access
+    input  ta_req_t                       i_ta_req,
+    output ta_rsp_t                       o_ta_rsp,
+    // Events
+    output cnt_evt_t                      o_evt_qdrop,
+    output cnt_evt_t                      o_evt_drop_core,
+    input  cnt_evt_t                      i_evt_drop_ped,
+    output logic                          o_evt_drop_ped_busy,
+    // Interrupt event pulses, init sweep
+    output logic                          o_irq_exhausted,
+    output logic                          o_irq_no_pd,
+    output logic                          o_init_done
+);
+
+  ita_bm #(
+      .CFG(CFG)
+  ) u_bm (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_vld              (i_vld),
+      .o_rdy              (o_rdy),
+      .i_data             (i_data),
+      .i_ctl              (i_ctl),
+      .i_desc_vld         (i_desc_vld),
+      .i_desc             (i_desc),
+      .o_res_credit       (o_res_credit),
+      .o_enq              (o_enq),
+      .i_pd_free          (i_pd_free),
+      .i_rd_req           (i_rd_req),
+      .o_rd_rsp           (o_rd_rsp),
+      .o_rd_data          (o_rd_data),
+      .o_rd_hold          (o_rd_hold),
+      .i_ta_req           (i_ta_req),
+      .o_ta_rsp           (o_ta_rsp),
+      .o_evt_qdrop        (o_evt_qdrop),
+      .o_evt_drop_core    (o_evt_drop_core),
+      .i_evt_drop_ped     (i_evt_drop_ped),
+      .o_evt_drop_ped_busy(o_evt_drop_ped_busy),
+      .o_irq_exhausted    (o_irq_exhausted),
+      .o_irq_no_pd        (o_irq_no_pd),
+      .o_init_done        (o_init_done)
+  );
+
+endmodule : ita_unit_bm

@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Prints one line of setup-timing figures per unit from the OpenROAD flow reports that
+# make synth-unit leaves. Usage: summary.sh WORK_HOME STAGE UNIT... (STAGE floorplan, place,
+# cts or grt). Figures: cells after synthesis (macros included) and flip-flops among them,
+# worst negative slack, total negative slack and worst slack (ps, slow corner, all path groups),
+# and of the worst of the reported paths (one per clock group) its group, startpoint,
+# endpoint and cells (buffers included, the startpoint's own cell not counted). A missing
+# report or report section is an error, never an empty figure; a negative worst slack makes
+# the exit status 1 too, after every line is printed.
+set -u
+work=$1
+stage=$2
+shift 2
+case $stage in
+  floorplan) rpt=2_floorplan_final.rpt ;;
+  place) rpt=3_detailed_place.rpt ;;
+  cts) rpt=4_cts_final.rpt ;;
+  grt) rpt=5_global_route.rpt ;;
+  *) echo "summary: unknown stage $stage" >&2; exit 2 ;;
+esac
+fail=0
+printf '%-4s %8s %6s %9s %10s %9s %-9s %3s %5s  %s -> %s\n' unit cells flops wns tns worst \
+  group corner depth start end
+for u in "$@"; do
+  dir=$work/reports/asap7/ita_unit_$u/ita
+  if [ ! -f "$dir/synth_stat.txt" ] || [ ! -f "$dir/$rpt" ]; then
+    echo "summary: $u: report missing under $dir" >&2
+    fail=1
+    continue
+  fi
+  cells=$(awk '$3 == "cells" { print $1; exit }' "$dir/synth_stat.txt")
+  flops=$(awk '$3 ~ /^DFF|^SDF|^ASYNC_DFF/ { n += $1 } END { print n + 0 }' "$dir/synth_stat.txt")
+  if ! line=$(awk -v u="$u" -v cells="$cells" -v flops="$flops" '
+    # The max section holds one path per clock group; the worst of them is reported.
+    function endpath() {
+      if (st != "" && sl != "" && (best == "" || sl + 0 < best + 0)) {
+        best = sl; bst = st; ben = en; bgrp = grp; bcorner = corner
+        bdepth = (st ~ /^i_/) ? depth : depth - 1
+      }
+      st = ""; sl = ""; depth = 0
+    }
+    /report_tns$/ { sec = "tns" }
+    /report_wns$/ { sec = "wns" }
+    /report_worst_slack$/ { sec = "worst" }
+    /report_checks -path_delay max$/ { sec = "max" }
+    /^=====/ && sec == "max" && got_start { endpath(); sec = "" }
+    sec == "tns" && $1 == "tns" { tns = $3 }
+    sec == "wns" && $1 == "wns" { wns = $3 }
+    sec == "worst" && $1 == "worst" { worst = $4 }
+    sec == "max" && /^Startpoint:/ { endpath(); st = $2; got_start = 1; arr = 1 }
+    sec == "max" && /^Endpoint:/ { en = $2 }
+    sec == "max" && /^Path Group:/ { grp = $3 }
+    sec == "max" && /^Corner:/ { corner = $2 }
+    sec == "max" && /data arrival time/ { arr = 0 }
+    sec == "max" && /slack \(/ { sl = $1 }
+    sec == "max" && arr && /^ +[0-9]+ / && /\)$/ && !/\((in|out)\)$/ { depth++ }
+    END {
+      if (sec == "max") endpath()
+      if (tns == "" || wns == "" || worst == "" || best == "") exit 1
+      printf "%-4s %8s %6s %9s %10s %9s %-9s %3s %5d  %s -> %s\n", u, cells, flops, wns, \
+        tns, worst, bgrp, bcorner, bdepth, bst, ben
+    }' "$dir/$rpt"); then
+    echo "summary: $u: a section of $dir/$rpt is missing or not parsed" >&2
+    fail=1
+    continue
+  fi
+  echo "$line"
+  if awk -v l="$line" 'BEGIN { split(l, f, " "); exit !(f[4] + 0 < 0) }'; then
+    echo "summary: $u: negative worst setup slack at the $stage stage" >&2
+    fail=1
+  fi
+done
+exit $fail

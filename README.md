@@ -104,15 +104,17 @@ Each figure names the make target and run that printed it (Edge-switch unless st
 | line rate, 64-byte frames, zero drops over 20,000 | 8 ports, tvalid held high, uniform unicast | 20,000 frames, 0 drops | `make test TB=top CFG=edge`, run `line_rate` |
 | the same with 25GbE spacing | | 20,000 frames, 0 drops | `make test TB=top CFG=edge`, run `line_rate_25g` |
 | parser and lookups one packet per cycle over at least 1,000 cycles | ingress FIFOs filled, then released | 3,200 consecutive cycles | `make test TB=top CFG=edge`, run `parser_burst` |
+| parser at 625 MHz, ASAP7 slow corner | setup slack of the parser alone with the shipped mask | +118.8 ps after placement, +42.1 ps after global routing | `make synth-unit UNIT=prs UNIT_STEP=place` (and `grt`) |
 | idle latency at most 40 cycles | last word at the parser input to first word into the egress FIFO | 64 B: 29 cycles; 1,500 B: 15 cycles (Lab-min 28 and 15) | `make test TB=top`, run `idle_latency` |
 
 ## Known issues
 
 Features of the specification not built in this release:
 
-- Prefix-match engine: routed frames (router MAC) are dropped with `DROP_ROUTING`.
+- Prefix-match engine: routed frames (router MAC) are dropped with `DROP_ROUTING`; the
+  next-hop table does not exist yet (`TBL_RSV_NHOP` answers with an error).
 - Multicast replicator: flood, group destinations and mirror copies are dropped with
-  `DROP_REPLICATION`; no copy-to-CPU source.
+  `DROP_REPLICATION`; no copy-to-CPU source; `TBL_RSV_GROUP` answers with an error.
 - Hardware learning and aging (the exact-match engine's maintenance ports are tied off).
 - Admission thresholds and multicast reference counts in the buffer manager.
 - Queue shapers, DWRR group and port shaper (strict priority only); the DWRR, incast and
@@ -120,8 +122,9 @@ Features of the specification not built in this release:
 - Header editing and the realigning shifter (frames leave unchanged); `TBL_PED_NHOP` answers
   with an error.
 - Counter snapshot, watermarks, latency histograms, capture buffer and packet tracer.
-- Coverage and mutant targets of the CI; synthesis of the Edge-switch (`make synth`) and the
-  layout of Lab-min (`make pnr`) have not been run.
+- Coverage and mutant targets of the CI. Synthesis of the whole Edge-switch (`make synth`)
+  has not been run; `make pnr` fails on purpose: the unit-by-unit layout flow that Lab-min
+  needs is not built.
 
 Limitations and weaknesses:
 
@@ -130,7 +133,16 @@ Limitations and weaknesses:
 - Lab-min synthesizes to about 420,000 cells (`make synth-lab`), mostly small arrays below the
   4,096-bit macro threshold that the RAM wrapper maps to flops; layout, which the requirements
   allow unit by unit past 40,000 cells, has not been run.
-- Timing at 625 MHz: see `doc/implementation.rst` for what was measured.
+- Timing at 625 MHz is measured unit by unit only (`make synth-unit UNIT=<unit>`, Edge-switch,
+  ASAP7 slow corner; the implementation chapter of the specification has the table). The
+  parser meets it after placement (+118.8 ps, `UNIT_STEP=place`) and global routing
+  (+42.1 ps, `UNIT_STEP=grt`), the resolver after placement (+330.4 ps); the scheduler,
+  aggregator and dispatcher show positive slack (+239 to +739 ps) only at the floorplan step,
+  which has no wire delay. The exact-match engine, queue manager and
+  buffer manager were not timed: placement of their 516 to 768 RAM macros did not finish, and
+  their floorplan figures show unbuffered address nets to the macros. The exact-match
+  engine's hit-bit RAM (1 bit wide) occupies 128 macros on the Edge-switch. These figures are
+  of the RTL before the buffer manager's read hold; they have not been rerun since.
 - The buffer manager's held writes have no fixed wait bound, and a long unbroken stream of cell
   reads can delay the walker and then admission (Lab-min).
 - A sustained storm of short dropped frames on several ports can exceed the event bus; the
@@ -142,4 +154,4 @@ Limitations and weaknesses:
 - The table-access tag is 4 bits: a late answer of an access 16 accesses back would end the
   current one.
 
-Failing runs kept in the suite are listed in `dv/known_failures.txt` (none at present).
+Failing runs kept in the suite are listed, each with its reason, in `dv/known_failures.txt`.
