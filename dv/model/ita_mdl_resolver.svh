@@ -12,7 +12,7 @@
 //   5. ingress port not a member of the VLAN             DROP_VLAN_FILTER
 //   6. source entry with the discard action              DROP_SRC_DISCARD
 //   7. reserved multicast destination 01-80-C2-00-00-0x  trap TRAP_RESERVED_MC
-//   8. router MAC on a routing VLAN with an IP header    DROP_ROUTING (no prefix engine)
+//   8. router MAC on a routing VLAN with an IP header    DROP_NO_ROUTE (no prefix engine)
 //   9. router MAC on a routing VLAN without IP           trap TRAP_ROUTER_MAC
 //  10. destination entry: discard                        DROP_DISCARD_ENTRY
 //  11.                    trap                           trap TRAP_EM_ENTRY
@@ -20,7 +20,7 @@
 //  13.                    port                           forward (trap header to the CPU port)
 //  14.                    group                          group
 //  15. destination missed, broadcast or multicast        the VLAN's flood group
-//  final: a group, or a mirror copy of rows 13 to 15     DROP_REPLICATION (no replicator)
+//  final: a group, or a mirror copy of rows 13 to 15     DROP_EMPTY_GROUP (no replicator)
 // Trapped frames go to queue 0 of the CPU port with the trap header.
 // Traffic class: the frame's priority (the outer tag's PCP where the port trusts PCP or DSCP
 // and the frame is tagged, else the port's default priority) through the PCP map, or, where
@@ -154,7 +154,7 @@ class ita_mdl_resolver;
     // 8., 9. router MAC
     if (v.route_en && pr.mac_da == tbl.router_mac) begin
       row = ROW_ROUTED;
-      if (is_ip) return drop(d, ita_pkg::DROP_ROUTING);
+      if (is_ip) return drop(d, ita_pkg::DROP_NO_ROUTE);
       row = ROW_ROUTER_MAC;
       return trap(d, ita_pkg::TRAP_ROUTER_MAC);
     end
@@ -174,7 +174,7 @@ class ita_mdl_resolver;
           row = ROW_SAME_PORT;
           if (int'(da_e.dest.index) == src) return drop(d, ita_pkg::DROP_SAME_PORT);
           row = ROW_MIRROR;
-          if (tbl.port[src].mirror) return drop(d, ita_pkg::DROP_REPLICATION);
+          if (tbl.port[src].mirror) return drop(d, ita_pkg::DROP_EMPTY_GROUP);
           row = (int'(da_e.dest.index) == cfg.cpu_port) ? ROW_FORWARD_CPU : ROW_FORWARD;
           d.action = ita_pkg::ACT_FORWARD;
           d.dst_port = 4'(da_e.dest.index);
@@ -185,14 +185,14 @@ class ita_mdl_resolver;
         default: begin
           row = ROW_GROUP;
           d.group = da_e.dest.index;
-          return drop(d, ita_pkg::DROP_REPLICATION);
+          return drop(d, ita_pkg::DROP_EMPTY_GROUP);
         end
       endcase
     end
     // 15. flood
     row = ROW_FLOOD;
     d.group = 10'(v.flood_group);
-    return drop(d, ita_pkg::DROP_REPLICATION);
+    return drop(d, ita_pkg::DROP_EMPTY_GROUP);
   endfunction
 
   static function ita_pkg::pkt_desc_t drop(ita_pkg::pkt_desc_t d, ita_pkg::drop_reason_e r);

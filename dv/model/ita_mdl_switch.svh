@@ -85,7 +85,7 @@ class ita_mdl_switch;
     if (trunc) return core_drop(x, ita_pkg::DROP_OVERSIZE);
     if (f.mac_err) return core_drop(x, ita_pkg::DROP_MAC_ERROR);
     if (x.desc.action == ita_pkg::ACT_DROP) return core_drop(x, x.desc.drop_reason);
-    if (x.desc.action == ita_pkg::ACT_GROUP) return core_drop(x, ita_pkg::DROP_REPLICATION);
+    if (x.desc.action == ita_pkg::ACT_GROUP) return core_drop(x, ita_pkg::DROP_EMPTY_GROUP);
     x.dst_port = x.desc.dst_port;
     x.dst_queue = x.desc.dst_queue;
     x.qid = cfg.qid(x.dst_port, x.dst_queue);

@@ -6,7 +6,7 @@
 // error mark). The frame is dropped, with exactly one reason, in this order of precedence:
 //   error mark on the last word: DROP_OVERSIZE (truncated) or DROP_MAC_ERROR;
 //   descriptor action ACT_DROP: the descriptor's drop reason;
-//   descriptor action ACT_GROUP: DROP_REPLICATION (no replicator in this release; asserted
+//   descriptor action ACT_GROUP: DROP_EMPTY_GROUP (no replicator in this release; asserted
 //     never to arrive);
 //   a cell could not be allocated: DROP_BUF_EXHAUSTED;
 //   no free packet descriptor in QM: DROP_NO_DESCRIPTOR;
@@ -89,7 +89,7 @@ module ita_bm_admit
     end else if (desc.action == ACT_DROP) begin
       reason = desc.drop_reason;
     end else if (desc.action != ACT_FORWARD) begin
-      reason = DROP_REPLICATION;
+      reason = DROP_EMPTY_GROUP;
     end else if (i_rec.exhausted) begin
       reason = DROP_BUF_EXHAUSTED;
     end else if (!pd_ok) begin

@@ -23,6 +23,7 @@ package ita_cfg_pkg;
   localparam int unsigned MAX_VLANS = 4096;
   localparam int unsigned MAX_NHOPS = 4096;
   localparam int unsigned MAX_GROUPS = 1024;
+  localparam int unsigned MAX_REP = 4096;  // replication-list entries
 
   localparam int unsigned PORT_W = 4;  // port id, 0..MAX_PORTS (CPU port included)
   localparam int unsigned LANE_W = $clog2(MAX_LANES);  // lane index in a core word
@@ -35,6 +36,7 @@ package ita_cfg_pkg;
   localparam int unsigned VID_W = 12;  // VLAN id
   localparam int unsigned NHOP_W = $clog2(MAX_NHOPS);  // next-hop index
   localparam int unsigned GROUP_W = $clog2(MAX_GROUPS);  // multicast group index
+  localparam int unsigned REP_W = $clog2(MAX_REP);  // replication-list entry index
   localparam int unsigned TS_W = 32;  // core-clock timestamp
   localparam int unsigned TRACE_ID_W = 16;  // trace id of an injected frame
 
@@ -58,6 +60,7 @@ package ita_cfg_pkg;
     int unsigned IPV6_PREFIXES;  // IPv6 prefixes (up to /64)
     int unsigned NHOPS;          // next hops
     int unsigned NGROUPS;        // multicast groups
+    int unsigned REP_ENTRIES;    // replication-list entries over all groups
     int unsigned CAPTURE;        // capture buffer entries
     int unsigned VLANS;          // VLAN table entries (VIDs at or above: unknown VLAN)
     int unsigned MAX_FRAME_B;    // largest frame in bytes
@@ -80,6 +83,7 @@ package ita_cfg_pkg;
       IPV6_PREFIXES: 1024,
       NHOPS: 4096,
       NGROUPS: 1024,
+      REP_ENTRIES: 4096,
       CAPTURE: 256,
       VLANS: 4096,
       MAX_FRAME_B: 9216,
@@ -102,6 +106,7 @@ package ita_cfg_pkg;
       IPV6_PREFIXES: 8,
       NHOPS: 16,
       NGROUPS: 8,
+      REP_ENTRIES: 32,
       CAPTURE: 16,
       VLANS: 64,
       MAX_FRAME_B: 2048,
@@ -170,6 +175,7 @@ package ita_cfg_pkg;
     ok &= (c.NPDS >= 16) && (c.NPDS <= MAX_PDS) && is_pow2(c.NPDS);
     ok &= is_pow2(c.MAC_BUCKETS) && (c.MAC_WAYS == 4) && (c.MAC_CAM >= 1);
     ok &= (c.NHOPS <= MAX_NHOPS) && (c.NGROUPS <= MAX_GROUPS) && (c.VLANS <= MAX_VLANS);
+    ok &= is_pow2(c.REP_ENTRIES) && (c.REP_ENTRIES <= MAX_REP) && (c.REP_ENTRIES >= c.NGROUPS);
     ok &= is_pow2(c.VLANS);
     ok &= (c.MAX_FRAME_B >= 1518) && (c.MAX_FRAME_B <= MAX_FRAME);
     // The ingress packet FIFO holds at least two largest frames.

@@ -20,6 +20,7 @@ package ita_pkg;
   typedef logic [VID_W-1:0] vid_t;
   typedef logic [NHOP_W-1:0] nhop_t;
   typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [REP_W-1:0] rep_idx_t;
   typedef logic [TS_W-1:0] ts_t;
   typedef logic [TRACE_ID_W-1:0] trace_id_t;
   typedef logic [LANE_W-1:0] lane_t;
@@ -53,8 +54,8 @@ package ita_pkg;
     DROP_BUF_EXHAUSTED = 6'd14,  // no free cell in the middle of a frame
     DROP_NO_DESCRIPTOR = 6'd15,  // no free packet descriptor
     DROP_EMPTY_GROUP   = 6'd16,  // flood or multicast group without members
-    DROP_REPLICATION   = 6'd17,  // needs replication, replicator not in this release
-    DROP_ROUTING       = 6'd18,  // routed frame, prefix engine not in this release
+    DROP_NEXT_HOP      = 6'd17,  // route or next hop with the drop action
+    DROP_IP_EXCEPTION  = 6'd18,  // routed frame with IPv4 options or a fragment, set to drop
     DROP_TX_DISABLED   = 6'd19,  // transmit disabled on the egress port
     DROP_INJECT_HEADER = 6'd20,  // invalid CPU inject header
     DROP_SRC_DISCARD   = 6'd21   // source MAC entry with the discard action
@@ -72,7 +73,9 @@ package ita_pkg;
     TRAP_ROUTE           = 4'd4,  // route with the trap action
     TRAP_ROUTER_MAC      = 4'd5,  // frame to the router MAC that cannot be routed in hardware
     TRAP_COPY            = 4'd6,  // copy-to-CPU of a forwarded frame
-    TRAP_INJECT_DIRECTED = 4'd7   // directed inject frame sent to the CPU port itself
+    TRAP_INJECT_DIRECTED = 4'd7,  // directed inject frame sent to the CPU port itself
+    TRAP_NO_ROUTE        = 4'd8,  // routed frame without a matching prefix, set to trap
+    TRAP_IP_EXCEPTION    = 4'd9   // routed frame with IPv4 options or a fragment, set to trap
   } trap_reason_e;
 
   // -----------------------------------------------------------------------------------------
@@ -231,6 +234,8 @@ package ita_pkg;
   typedef struct packed {
     logic     valid;
     logic     is_static;  // never aged, never moved by learning
+    logic     mirror;     // destination lookup hit: also a copy to the mirror port
+    logic     copy_cpu;   // destination lookup hit: also a copy to the CPU port (TRAP_COPY)
     em_key_t  key;
     em_dest_t dest;
   } em_entry_t;
@@ -239,6 +244,8 @@ package ita_pkg;
     logic        hit;
     em_dest_t    dest;
     logic        is_static;
+    logic        mirror;     // the entry's mirror flag
+    logic        copy_cpu;   // the entry's copy-to-CPU flag
     logic [1:0]  where;      // 0: hash 0 bucket, 1: hash 1 bucket, 2: CAM
     logic [15:0] loc;        // way and bucket, or CAM slot, of the hit
   } em_result_t;
@@ -270,7 +277,10 @@ package ita_pkg;
     ACT_DROP    = 2'd2   // discard, drop_reason says why
   } action_e;
 
-  // Rewrite instruction for the editor.
+  // Rewrite instruction for the editor. The resolver sets it for a unicast frame; the
+  // replicator sets the VLAN fields of each copy from its replication-list entry; the
+  // editor adds the next hop's rewrite half (TBL_PED_NHOP: MAC addresses, MPLS operation)
+  // for a routed frame.
   typedef enum logic [1:0] {
     VOP_NONE    = 2'd0,
     VOP_PUSH    = 2'd1,
@@ -278,22 +288,52 @@ package ita_pkg;
     VOP_REWRITE = 2'd3
   } vlan_op_e;
 
+  typedef enum logic [1:0] {
+    MOP_NONE = 2'd0,
+    MOP_PUSH = 2'd1,
+    MOP_POP  = 2'd2,
+    MOP_SWAP = 2'd3
+  } mpls_op_e;
+
   typedef struct packed {
-    logic       routed;    // MAC rewrite from next hop, TTL decrement, checksum update
-    nhop_t      nhop;      // next hop (rewrite half read by the editor)
-    vlan_op_e   vlan_op;
-    vid_t       vlan_vid;  // VID for push or rewrite
+    logic       routed;     // L3 rewrite from the next hop, TTL or hop-limit decrement,
+                            // incremental IPv4 header checksum update
+    nhop_t      nhop;       // next hop (rewrite half read by the editor)
+    vlan_op_e   vlan_op;    // outer tag
+    vid_t       vlan_vid;   // VID for push or rewrite of the outer tag
     logic [2:0] vlan_pcp;
-    logic       trap_hdr;  // insert the trap header (frame to the CPU port)
+    vlan_op_e   vlan1_op;   // inner tag (a second tag pushed, popped or rewritten)
+    vid_t       vlan1_vid;
+    logic       trap_hdr;   // insert the trap header (frame to the CPU port)
   } rewrite_t;
+
+  // Outer-tag operation of a bridged frame from its ingress tag and the egress port's
+  // tagging of the VLAN (the VLAN table's untagged set, or a replication-list entry).
+  function automatic vlan_op_e egress_vlan_op(logic has_tag, logic [VID_W-1:0] tag_vid,
+                                              logic egress_untagged);
+    if (has_tag && egress_untagged) begin
+      return VOP_POP;
+    end else if (!has_tag && !egress_untagged) begin
+      return VOP_PUSH;
+    end else if (has_tag && tag_vid == '0) begin
+      // Priority-tagged frame to a tagged egress: the tag gets the ingress VID.
+      return VOP_REWRITE;
+    end
+    return VOP_NONE;
+  endfunction
 
   typedef struct packed {
     action_e      action;
     port_t        dst_port;
     queue_t       dst_queue;
     group_t       group;
+    rep_idx_t     rep_base;     // ACT_GROUP: first replication-list entry of the group
+    logic [REP_W:0] rep_len;    // ACT_GROUP: entries in the group's list (not zero)
+    logic         excl_src;     // ACT_GROUP: no copy to the ingress port
     logic         copy_cpu;     // also a copy to the CPU port (trap_reason says why)
     logic         mirror;       // also a copy to the mirror port
+    port_t        mir_port;     // mirror copy: port and queue (resolver configuration)
+    queue_t       mir_queue;
     drop_reason_e drop_reason;
     trap_reason_e trap_reason;
     rewrite_t     rw;
@@ -371,6 +411,9 @@ package ita_pkg;
     logic [1:0] word;      // word within the cell (0 where one word is one cell)
     logic       free;      // release the cell after this read (last word of a unicast cell)
     logic       last;      // final read of the frame; BM only returns it with the data
+    logic       deref;     // final read of a copy of a multicast frame: decrement its
+                           // reference count (held with the frame's head cell)
+    cell_ptr_t  head;      // deref: the frame's head cell
   } cell_rd_req_t;
 
   typedef struct packed {
@@ -459,7 +502,21 @@ package ita_pkg;
     cnt_evt_t qdrop;      // frame dropped for a queue (BM admission), idx = global queue id
     cnt_evt_t drop_ing;   // ingress drop (ING), idx = drop reason
     cnt_evt_t drop_core;  // pipeline drop (BM and PED), idx = drop reason
+    cnt_evt_t mc_copy;    // copy enqueued by the replicator (MCR), idx = global queue id
+    cnt_evt_t mc_qdrop;   // copy dropped by the replicator (MCR), idx = global queue id
+    cnt_evt_t mc_drop;    // copy dropped by the replicator (MCR), idx = drop reason
+    cnt_evt_t em;         // exact-match maintenance event (EM), idx = em_evt_e
   } evt_bus_t;
+
+  // Exact-match maintenance events (evt_bus_t.em idx).
+  typedef enum logic [2:0] {
+    EMEV_LEARN_INSERT = 3'd0,  // new dynamic entry inserted by the learn engine
+    EMEV_LEARN_MOVE   = 3'd1,  // station move: a dynamic entry's port rewritten
+    EMEV_LEARN_FAIL   = 3'd2,  // no free way in either bucket nor in the CAM
+    EMEV_LEARN_QFULL  = 3'd3,  // learn event dropped: learn queue full or rate limit
+    EMEV_LEARN_DUP    = 3'd4,  // learn event found its key already present (no new entry)
+    EMEV_AGE_OUT      = 3'd5   // dynamic entry removed by the aging sweeper
+  } em_evt_e;
 
   // Counter classes, as they index the counter tables.
   typedef enum logic [1:0] {

@@ -287,7 +287,7 @@ module ita_rsv
   // -----------------------------------------------------------------------------------------
   // Final stage: replication placeholder. The multicast replicator is not in this release,
   // so a descriptor that needs a copy (group, mirror, copy to CPU) is dropped here with
-  // DROP_REPLICATION; the group, mirror and copy fields stay as resolved. With the
+  // DROP_EMPTY_GROUP; the group, mirror and copy fields stay as resolved. With the
   // replicator this block becomes a plain register stage.
   // -----------------------------------------------------------------------------------------
   pkt_desc_t out_desc;
@@ -298,7 +298,7 @@ module ita_rsv
     needs_copy = (s7_desc_r.action == ACT_GROUP) || s7_desc_r.mirror || s7_desc_r.copy_cpu;
     if (s7_desc_r.action != ACT_DROP && needs_copy) begin
       out_desc.action      = ACT_DROP;
-      out_desc.drop_reason = DROP_REPLICATION;
+      out_desc.drop_reason = DROP_EMPTY_GROUP;
     end
   end
 

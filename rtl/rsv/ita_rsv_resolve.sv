@@ -127,7 +127,7 @@ module ita_rsv_resolve
       OUT_UNKNOWN_VLAN: o_desc.drop_reason = DROP_UNKNOWN_VLAN;
       OUT_FILTER:       o_desc.drop_reason = DROP_VLAN_FILTER;
       OUT_SRC_DISCARD:  o_desc.drop_reason = DROP_SRC_DISCARD;
-      OUT_ROUTING:      o_desc.drop_reason = DROP_ROUTING;
+      OUT_ROUTING:      o_desc.drop_reason = DROP_NO_ROUTE;
       OUT_DISCARD:      o_desc.drop_reason = DROP_DISCARD_ENTRY;
       OUT_SAME_PORT:    o_desc.drop_reason = DROP_SAME_PORT;
       OUT_DIRECTED: begin

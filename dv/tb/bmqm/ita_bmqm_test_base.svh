@@ -99,10 +99,10 @@ virtual class ita_bmqm_test_base;
         DROP_UNKNOWN_VLAN,
         DROP_VLAN_FILTER,
         DROP_SRC_DISCARD,
-        DROP_ROUTING,
+        DROP_NO_ROUTE,
         DROP_DISCARD_ENTRY,
         DROP_SAME_PORT,
-        DROP_REPLICATION,
+        DROP_EMPTY_GROUP,
         DROP_NO_ROUTE,
         DROP_TTL_EXPIRED,
         DROP_EMPTY_GROUP

@@ -91,8 +91,8 @@ class ita_test_random_unicast extends ita_test_base;
         ita_pkg::DROP_VLAN_FILTER,
         ita_pkg::DROP_SAME_PORT,
         ita_pkg::DROP_DISCARD_ENTRY,
-        ita_pkg::DROP_REPLICATION,
-        ita_pkg::DROP_ROUTING,
+        ita_pkg::DROP_EMPTY_GROUP,
+        ita_pkg::DROP_NO_ROUTE,
         ita_pkg::DROP_TX_DISABLED,
         ita_pkg::DROP_INJECT_HEADER,
         ita_pkg::DROP_SRC_DISCARD
