@@ -541,7 +541,14 @@ package ita_pkg;
     IRQ_TA_TIMEOUT    = 4,  // table access timed out
     IRQ_INIT_DONE     = 5,  // hardware init sweep finished
     IRQ_PED_UNDERRUN  = 6,  // egress underrun (never expected)
-    IRQ_RSV_TRAP      = 7   // a frame was trapped to the CPU port
+    IRQ_RSV_TRAP      = 7,  // a frame was trapped to the CPU port
+    IRQ_EM_LEARN_FAIL = 8,  // the learn engine found no free entry for a new address
+    IRQ_EM_LEARN_NTF  = 9,  // learn-notify queue reached its programmed fill level
+    IRQ_EM_AGE_OUT    = 10, // the aging sweeper removed an entry (notify enabled)
+    IRQ_LPM_DRAINED   = 11, // every lookup that could see a replaced trie pointer has left
+    IRQ_OBS_CAPTURE   = 12, // capture buffer triggered (or filled, one-shot)
+    IRQ_OBS_TRACE     = 13, // a traced frame's last trace record was written
+    IRQ_MCR_DROP      = 14  // the replicator dropped a copy
   } irq_bit_e;
   localparam int unsigned NUM_IRQ_EVT = 32;
 
