@@ -14,9 +14,11 @@ it says so.
    ing
    prs
    em
+   lpm
    rsv
    bm
    qm
+   mcr
    sch
    ped
    ctl
@@ -30,3 +32,6 @@ it says so.
    testplan_em
    testplan_ctl
    testplan_bmqm
+   testplan_sch
+   testplan_ped
+   testplan_lpm

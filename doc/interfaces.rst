@@ -55,17 +55,22 @@ Lookups
 
 ``em_key_t`` (VID, MAC) goes to the exact-match engine twice per packet (destination and
 source); ``em_result_t`` returns hit, destination (``em_dest_t``: port, group, discard or
-trap), static flag and location. ``em_entry_t`` is the stored entry, as table access reads
-and writes it. ``lpm_key_t`` and ``lpm_result_t`` are reserved for the prefix engine.
+trap), static flag, the entry's mirror and copy-to-CPU flags and location; with each lookup
+pair the resolver gives the ingress port and the learn enable, for learning. ``em_entry_t``
+is the stored entry, as table access reads and writes it. ``lpm_key_t`` (family, 64-bit key)
+goes to the prefix-match engine once per packet and ``lpm_result_t`` (hit, next hop) returns a
+fixed latency later (prefix-match engine chapter).
 
 Packet descriptor (RSV to BM)
 -----------------------------
 
 ``pkt_desc_t``, one per parse result, in order, a fixed latency after it: action
-(``action_e``: forward, group, drop), destination port and queue, group, copy-to-CPU and mirror
-flags, drop and trap reasons, rewrite instruction (``rewrite_t``), ingress VLAN, traffic
+(``action_e``: forward, group, drop), destination port and queue, group with its
+replication-list base, length and the exclude-ingress flag, copy-to-CPU and mirror flags with
+the mirror port and queue, drop and trap reasons, rewrite instruction (``rewrite_t``), ingress VLAN, traffic
 class, the presence vector and header offsets for the editor, source port, length, trace flag
-and id, ingress timestamp.
+and id, ingress timestamp, and whether the outer ingress tag is a priority tag (VID 0), which
+the replicator needs for the tag operation of each copy.
 
 Queueing
 --------
@@ -73,14 +78,22 @@ Queueing
 ``qm_pkt_t`` is what the queue manager stores per packet and returns at dequeue: head cell,
 cell count, length, multicast flag, rewrite instruction, header offsets, source port, reasons,
 trace fields, ingress and enqueue timestamps. ``enq_req_t`` (BM to QM), ``deq_req_t`` (SCH to
-QM) and ``deq_rsp_t`` (QM to PED) carry it with the port and queue. At most one enqueue and one
-dequeue per cycle.
+QM) and ``deq_rsp_t`` (QM to PED and SCH, which charges the frame length to its shapers and
+deficits) carry it with the port and queue. At most one enqueue and one dequeue per cycle.
+A frame with copies (a group, a mirror or a copy to the CPU port) goes from BM to the
+multicast replicator (``mc_frame_t``); the replicator's copy requests (``mc_copy_req_t``) go
+back through BM's enqueue stage, which applies admission to unicast frames and copies alike,
+one decision per cycle, and answers each copy (``mc_copy_res_t``) (multicast replicator
+chapter). QM exports per-queue occupancy in packets (to SCH) and in cells (to BM admission
+and OBS watermarks); BM exports the buffer's used cells (to OBS).
 
 Cell read (PED to BM)
 ---------------------
 
 ``cell_rd_req_t``: requesting port context, cell, word within the cell (Lab-min has four
-words per cell), free-after-read and last flags. ``cell_rd_rsp_t`` returns the port, the next
+words per cell), free-after-read and last flags, and on the final read of a copy of a
+multicast frame the dereference flag with the frame's head cell (BM decrements the frame's
+reference count, held with its head). ``cell_rd_rsp_t`` returns the port, the next
 cell of the frame and the last flag beside the data word, a fixed latency after the request.
 BM's ``o_rd_hold`` (a one-cycle pulse, at least ``BM_HOLD_GAP`` cycles apart) asks PED to
 issue no cell read in the next cycle, so that a table access or a held cell write that has
@@ -103,7 +116,11 @@ Event bus (every unit to OBS)
 
 ``evt_bus_t`` has one ``cnt_evt_t`` (valid, counter index, bytes) per counter class, each at
 most one event per cycle: ``rx`` (ING), ``tx`` (PED), ``enq`` and ``deq`` (QM), ``qdrop`` (BM),
-``drop_ing`` (ING) and ``drop_core`` (BM, which also carries PED's transmit-disabled drops).
+``drop_core`` (BM, which also carries PED's transmit-disabled drops), ``mc_copy``,
+``mc_qdrop`` and ``mc_drop`` (MCR), ``em`` (EM, index ``em_evt_e``); ``drop_ing`` (ING) is a
+``cnt_bulk_evt_t`` (valid, drop reason, packets, bytes) that carries the ingress drops of one
+source and reason gathered in a counting slot, so that any ingress drop rate is counted
+(observability unit chapter).
 
 Interrupt events
 ----------------

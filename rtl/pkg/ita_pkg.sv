@@ -257,16 +257,29 @@ package ita_pkg;
   // -----------------------------------------------------------------------------------------
   // Prefix lookup (LPM)
   // -----------------------------------------------------------------------------------------
+  // Key family: each has its own root in the trie.
+  typedef enum logic [1:0] {
+    LPM_IPV4 = 2'd0,  // IPv4 destination address
+    LPM_IPV6 = 2'd1,  // upper 64 bits of the IPv6 destination address
+    LPM_MPLS = 2'd2   // outer MPLS label, a full-length (/20) prefix
+    // 2'd3 is reserved: the lookup returns a miss
+  } lpm_family_e;
+
   typedef struct packed {
     logic        vld;
-    logic        is_v6;
-    logic [63:0] addr;   // IPv4 address in bits 63:32, IPv6 upper 64 bits
+    lpm_family_e family;
+    logic [63:0] addr;    // key left-aligned: IPv4 in 63:32, IPv6 upper 64 bits, label 63:44
   } lpm_key_t;
 
   typedef struct packed {
-    logic  hit;
-    nhop_t nhop;
+    logic  vld;
+    logic  hit;   // a prefix (or the family's default route) matched
+    nhop_t nhop;  // next hop of the longest match, 0 on a miss
   } lpm_result_t;
+
+  // Cycles from a key presented to the prefix-match engine to its result; the resolver aligns
+  // its pipeline to it.
+  localparam int unsigned LPM_LATENCY = 9;
 
   // -----------------------------------------------------------------------------------------
   // Packet descriptor (RSV -> BM -> QM or MCR)
@@ -323,29 +336,30 @@ package ita_pkg;
   endfunction
 
   typedef struct packed {
-    action_e      action;
-    port_t        dst_port;
-    queue_t       dst_queue;
-    group_t       group;
-    rep_idx_t     rep_base;     // ACT_GROUP: first replication-list entry of the group
-    logic [REP_W:0] rep_len;    // ACT_GROUP: entries in the group's list (not zero)
-    logic         excl_src;     // ACT_GROUP: no copy to the ingress port
-    logic         copy_cpu;     // also a copy to the CPU port (trap_reason says why)
-    logic         mirror;       // also a copy to the mirror port
-    port_t        mir_port;     // mirror copy: port and queue (resolver configuration)
-    queue_t       mir_queue;
-    drop_reason_e drop_reason;
-    trap_reason_e trap_reason;
-    rewrite_t     rw;
-    vid_t         vid;          // ingress VLAN
-    logic [2:0]   tc;           // traffic class
-    hdr_vec_t     present;      // for the editor
-    hdr_offsets_t off;          // for the editor
-    port_t        src_port;
-    len_t         len;
-    logic         trace;
-    trace_id_t    trace_id;
-    ts_t          ts;           // ingress timestamp
+    action_e        action;
+    port_t          dst_port;
+    queue_t         dst_queue;
+    group_t         group;
+    rep_idx_t       rep_base;     // ACT_GROUP: first replication-list entry of the group
+    logic [REP_W:0] rep_len;      // ACT_GROUP: entries in the group's list (not zero)
+    logic           excl_src;     // ACT_GROUP: no copy to the ingress port
+    logic           copy_cpu;     // also a copy to the CPU port (trap_reason says why)
+    logic           mirror;       // also a copy to the mirror port
+    port_t          mir_port;     // mirror copy: port and queue (resolver configuration)
+    queue_t         mir_queue;
+    drop_reason_e   drop_reason;
+    trap_reason_e   trap_reason;
+    rewrite_t       rw;
+    vid_t           vid;          // ingress VLAN
+    logic [2:0]     tc;           // traffic class
+    hdr_vec_t       present;      // for the editor
+    hdr_offsets_t   off;          // for the editor
+    port_t          src_port;
+    len_t           len;
+    logic           trace;
+    trace_id_t      trace_id;
+    ts_t            ts;           // ingress timestamp
+    logic           prio_tag;     // the outer ingress tag has VID 0 (a priority tag)
   } pkt_desc_t;
 
   // Descriptor slots at the buffer manager: the parser holds this many credits and issues a
@@ -384,6 +398,10 @@ package ita_pkg;
   // descriptors (QM to BM).
   typedef logic [PD_W:0] pd_cnt_t;
 
+  // A count of buffer cells, 0..MAX_CELLS: cells held by one queue or one port (QM to BM and
+  // OBS), used cells of the buffer (BM to OBS).
+  typedef logic [CELL_W:0] cell_cnt_t;
+
   typedef struct packed {
     logic   vld;
     port_t  port;
@@ -396,6 +414,40 @@ package ita_pkg;
     queue_t  queue;
     qm_pkt_t pkt;
   } deq_rsp_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Multicast (BM -> MCR -> BM): frames that need copies, copy requests and their results
+  // (specification, chapters "Multicast replicator" and "Buffer manager")
+  // -----------------------------------------------------------------------------------------
+  // A frame handed by the buffer manager's join to the replicator.
+  typedef struct packed {
+    logic              vld;
+    cell_ptr_t         head;    // first cell
+    logic [CELL_W-1:0] ncells;  // cells of the frame
+    len_t              len;     // length counted from the words
+    pkt_desc_t         desc;    // the frame's descriptor, as joined
+  } mc_frame_t;
+
+  // One copy request of the replicator to the buffer manager's enqueue stage.
+  typedef struct packed {
+    logic    vld;
+    logic    last;   // the frame's last request: the stage posts the frame's final
+    logic    none;   // no copy: only the end of the frame (pkt.head, ncells, len valid)
+    logic    empty;  // with none: no candidate of the frame was a copy request
+    port_t   port;
+    queue_t  queue;
+    qm_pkt_t pkt;    // the copy (mcast = 1)
+  } mc_copy_req_t;
+
+  // The result of each copy request, a fixed latency after it was taken.
+  typedef struct packed {
+    logic         vld;
+    logic         enq;     // copy enqueued
+    logic         drop;    // copy dropped, or a frame without a copy request (empty)
+    drop_reason_e reason;  // DROP_ADMISSION, DROP_NO_DESCRIPTOR or DROP_EMPTY_GROUP
+    qid_t         qid;     // global queue id of the copy
+    len_t         bytes;   // frame length
+  } mc_copy_res_t;
 
   // Frame slots per port in the dispatcher's descriptor FIFO: the scheduler starts with this
   // many dequeue credits per port and gets one back each time the dispatcher frees a slot.
@@ -432,7 +484,9 @@ package ita_pkg;
   // -----------------------------------------------------------------------------------------
   localparam int unsigned TA_DATA_W = 128;
   localparam int unsigned TA_INDEX_W = 20;
-  localparam int unsigned TA_TAG_W = 4;
+  // Tag of a table access: a late answer would alias a later access only 2^TA_TAG_W accesses
+  // later, far beyond every unit's answer bound (chapter "Registers", table-access window).
+  localparam int unsigned TA_TAG_W = 16;
   // Cycles a table access waits for an idle slot of a RAM port shared with the traffic before
   // its unit claims one (the unit's o_ta_stall, or a deferred event in the counter banks).
   localparam int unsigned TA_CLAIM_WAIT = 16;
@@ -443,26 +497,41 @@ package ita_pkg;
     TBL_EM_BUCKET0   = 8'h10,  // hash 0 buckets: index = {bucket, way}
     TBL_EM_BUCKET1   = 8'h11,  // hash 1 buckets: index = {bucket, way}
     TBL_EM_CAM       = 8'h12,  // overflow CAM slots
+    TBL_EM_LEARNQ    = 8'h13,  // learn queue: a read pops the head entry
+    TBL_EM_CFG       = 8'h14,  // learning and aging configuration, index 0
     TBL_LPM_NODE     = 8'h20,  // trie nodes: index = {level, node}
-    TBL_LPM_ROOT     = 8'h21,  // per-family roots
+    TBL_LPM_ROOT     = 8'h21,  // per-family roots: index = family
+    TBL_LPM_STATUS   = 8'h22,  // drain status and pool sizes (read only)
     TBL_RSV_VLAN     = 8'h30,  // VLAN table
     TBL_RSV_PORT     = 8'h31,  // port configuration
     TBL_RSV_PCP_MAP  = 8'h32,  // PCP to traffic class
     TBL_RSV_DSCP_MAP = 8'h33,  // DSCP to traffic class
     TBL_RSV_NHOP     = 8'h34,  // next hop, forwarding half
     TBL_RSV_GROUP    = 8'h35,  // multicast groups
+    TBL_RSV_CONFIG   = 8'h36,  // resolver configuration: mirror destination, route exceptions
     TBL_MCR_LIST     = 8'h40,  // replication lists
+    TBL_MCR_STATUS   = 8'h41,  // replicator status and counts (read only)
     TBL_BM_CELL      = 8'h50,  // buffer cells: index = {cell, 128-bit quarter}
     TBL_BM_LINK      = 8'h51,  // cell link entries
     TBL_BM_STATUS    = 8'h52,  // free counts per bank
+    TBL_BM_QADM      = 8'h53,  // admission per queue (alpha, reserve): index = global queue id
+    TBL_BM_PADM      = 8'h54,  // admission per port (cell limit): index = port
+    TBL_BM_ADM       = 8'h55,  // admission and reference state (read only)
     TBL_QM_QUEUE     = 8'h60,  // queue pointers and depths: index = global queue id
     TBL_QM_PD        = 8'h61,  // packet descriptors
-    TBL_SCH_QUEUE    = 8'h70,  // queue scheduling configuration
-    TBL_SCH_PORT     = 8'h71,  // port scheduling configuration
+    TBL_SCH_QUEUE    = 8'h70,  // queue scheduling configuration: index = global queue id
+    TBL_SCH_PORT     = 8'h71,  // port scheduling configuration: index = port
+    TBL_SCH_STATE    = 8'h72,  // scheduler state (read only): index = queue id, 0x80 + port
     TBL_PED_NHOP     = 8'h80,  // next hop, rewrite half
     TBL_OBS_PORT_CNT = 8'h90,  // port counters: index = {direction, port}
     TBL_OBS_Q_CNT    = 8'h91,  // queue counters: index = {kind, global queue id}
-    TBL_OBS_DROP_CNT = 8'h92   // drop-reason counters: index = reason
+    TBL_OBS_DROP_CNT = 8'h92,  // drop-reason counters: index = reason
+    TBL_OBS_MC_CNT   = 8'h93,  // replicator copy counters: index = {kind, global queue id}
+    TBL_OBS_MC_DROP  = 8'h94,  // replicator copy drop counters: index = reason
+    TBL_OBS_EM_CNT   = 8'h95,  // exact-match maintenance counters: index = em_evt_e
+    TBL_OBS_HIST     = 8'h96,  // latency histogram bins: index = {global queue id, bin}
+    TBL_OBS_WM       = 8'h97,  // occupancy watermarks: index = {buffer, global queue id}
+    TBL_OBS_CTRL     = 8'h98   // snapshot request and status, histogram bin edges
   } table_id_e;
 
   typedef struct packed {
@@ -494,18 +563,31 @@ package ita_pkg;
     len_t                 bytes;
   } cnt_evt_t;
 
+  // Bulk counter event: several events of one counter entry at once (the ingress drops,
+  // gathered per source and reason so that any drop rate is counted; chapter "Observability
+  // unit", event path). pkts is at least 1 when vld.
+  localparam int unsigned BULK_PKT_W = 7;
+  localparam int unsigned BULK_BYTE_W = LEN_W + BULK_PKT_W;
+
   typedef struct packed {
-    cnt_evt_t rx;         // frame accepted from a MAC or the inject port (ING)
-    cnt_evt_t tx;         // frame sent to a MAC or the trap port (PED)
-    cnt_evt_t enq;        // frame enqueued (QM), idx = global queue id
-    cnt_evt_t deq;        // frame dequeued (QM), idx = global queue id
-    cnt_evt_t qdrop;      // frame dropped for a queue (BM admission), idx = global queue id
-    cnt_evt_t drop_ing;   // ingress drop (ING), idx = drop reason
-    cnt_evt_t drop_core;  // pipeline drop (BM and PED), idx = drop reason
-    cnt_evt_t mc_copy;    // copy enqueued by the replicator (MCR), idx = global queue id
-    cnt_evt_t mc_qdrop;   // copy dropped by the replicator (MCR), idx = global queue id
-    cnt_evt_t mc_drop;    // copy dropped by the replicator (MCR), idx = drop reason
-    cnt_evt_t em;         // exact-match maintenance event (EM), idx = em_evt_e
+    logic                   vld;
+    logic [CNT_IDX_W-1:0]   idx;    // counter index within the class
+    logic [BULK_PKT_W-1:0]  pkts;   // events (packets) in this bulk event
+    logic [BULK_BYTE_W-1:0] bytes;  // their bytes
+  } cnt_bulk_evt_t;
+
+  typedef struct packed {
+    cnt_evt_t      rx;         // frame accepted from a MAC or the inject port (ING)
+    cnt_evt_t      tx;         // frame sent to a MAC or the trap port (PED)
+    cnt_evt_t      enq;        // frame enqueued (QM), idx = global queue id
+    cnt_evt_t      deq;        // frame dequeued (QM), idx = global queue id
+    cnt_evt_t      qdrop;      // frame dropped for a queue (BM admission), idx = global queue id
+    cnt_bulk_evt_t drop_ing;   // ingress drops (ING), idx = drop reason, pkts of them
+    cnt_evt_t      drop_core;  // pipeline drop (BM and PED), idx = drop reason
+    cnt_evt_t      mc_copy;    // copy enqueued by the replicator (MCR), idx = global queue id
+    cnt_evt_t      mc_qdrop;   // copy dropped by the replicator (MCR), idx = global queue id
+    cnt_evt_t      mc_drop;    // copy dropped by the replicator (MCR), idx = drop reason
+    cnt_evt_t      em;         // exact-match maintenance event (EM), idx = em_evt_e
   } evt_bus_t;
 
   // Exact-match maintenance events (evt_bus_t.em idx).
@@ -534,21 +616,21 @@ package ita_pkg;
   // Interrupt events: one-cycle pulses from the units into the control unit's status bits
   // -----------------------------------------------------------------------------------------
   typedef enum int unsigned {
-    IRQ_ING_DROP      = 0,  // any ingress drop
-    IRQ_PRS_MALFORMED = 1,  // parser marked a frame malformed
-    IRQ_BM_EXHAUSTED  = 2,  // buffer exhausted in the middle of a frame
-    IRQ_BM_NO_PD      = 3,  // no free packet descriptor
-    IRQ_TA_TIMEOUT    = 4,  // table access timed out
-    IRQ_INIT_DONE     = 5,  // hardware init sweep finished
-    IRQ_PED_UNDERRUN  = 6,  // egress underrun (never expected)
-    IRQ_RSV_TRAP      = 7,  // a frame was trapped to the CPU port
-    IRQ_EM_LEARN_FAIL = 8,  // the learn engine found no free entry for a new address
-    IRQ_EM_LEARN_NTF  = 9,  // learn-notify queue reached its programmed fill level
-    IRQ_EM_AGE_OUT    = 10, // the aging sweeper removed an entry (notify enabled)
-    IRQ_LPM_DRAINED   = 11, // every lookup that could see a replaced trie pointer has left
-    IRQ_OBS_CAPTURE   = 12, // capture buffer triggered (or filled, one-shot)
-    IRQ_OBS_TRACE     = 13, // a traced frame's last trace record was written
-    IRQ_MCR_DROP      = 14  // the replicator dropped a copy
+    IRQ_ING_DROP      = 0,   // any ingress drop
+    IRQ_PRS_MALFORMED = 1,   // parser marked a frame malformed
+    IRQ_BM_EXHAUSTED  = 2,   // buffer exhausted in the middle of a frame
+    IRQ_BM_NO_PD      = 3,   // no free packet descriptor
+    IRQ_TA_TIMEOUT    = 4,   // table access timed out
+    IRQ_INIT_DONE     = 5,   // hardware init sweep finished
+    IRQ_PED_UNDERRUN  = 6,   // egress underrun (never expected)
+    IRQ_RSV_TRAP      = 7,   // a frame was trapped to the CPU port
+    IRQ_EM_LEARN_FAIL = 8,   // the learn engine found no free entry for a new address
+    IRQ_EM_LEARN_NTF  = 9,   // learn-notify queue reached its programmed fill level
+    IRQ_EM_AGE_OUT    = 10,  // the aging sweeper removed an entry (notify enabled)
+    IRQ_LPM_DRAINED   = 11,  // every lookup that could see a replaced trie pointer has left
+    IRQ_OBS_CAPTURE   = 12,  // capture buffer triggered (or filled, one-shot)
+    IRQ_OBS_TRACE     = 13,  // a traced frame's last trace record was written
+    IRQ_MCR_DROP      = 14   // the replicator dropped a copy
   } irq_bit_e;
   localparam int unsigned NUM_IRQ_EVT = 32;
 

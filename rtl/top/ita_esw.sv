@@ -137,18 +137,23 @@ module ita_esw
   // Table-access responses of the units (ORed into ta_rsp)
   ta_rsp_t                         ing_ta_rsp;
   ta_rsp_t                         rsv_ta_rsp;
+  ta_rsp_t                         lpm_ta_rsp;
   ta_rsp_t                         em_ta_rsp;
   ta_rsp_t                         bm_ta_rsp;
   ta_rsp_t                         qm_ta_rsp;
+  ta_rsp_t                         mcr_ta_rsp;
   ta_rsp_t                         sch_ta_rsp;
   ta_rsp_t                         ped_ta_rsp;
   ta_rsp_t                         obs_ta_rsp;
   // Init sweeps
   logic                            rsv_init_done;
+  logic                            lpm_init_done;
   logic                            em_init_done;
   logic                            bm_init_done;
   logic                            qm_init_done;
+  logic                            mcr_init_done;
   logic                            obs_init_done;
+  logic                            ped_init_done;
   // Core bus ING -> PRS
   logic                            ing_vld;
   logic                            ing_rdy;
@@ -169,11 +174,16 @@ module ita_esw
   em_key_t                         lkp_dkey;
   em_key_t                         lkp_skey;
   logic                            lkp_learn;
+  port_t                           lkp_port;
   logic                            em_vld;
   em_result_t                      em_dst;
   em_result_t                      em_src;
   logic                            em_ta_stall;
   logic                            rsv_ta_stall;
+  // Prefix lookup RSV <-> LPM
+  lpm_key_t                        lpm_key;
+  lpm_result_t                     lpm_res;
+  logic                            lpm_ta_stall;
   // Descriptor RSV -> BM
   logic                            desc_vld;
   pkt_desc_t                       desc;
@@ -183,6 +193,17 @@ module ita_esw
   deq_req_t                        deq_req;
   deq_rsp_t                        deq_rsp;
   pd_cnt_t       [     NQ_ALL-1:0] q_pkts;
+  // Occupancy in cells: per global queue and per port (QM), used cells of the buffer (BM)
+  cell_cnt_t     [     NQ_ALL-1:0] q_cells;
+  cell_cnt_t     [           NP:0] port_cells;
+  cell_cnt_t                       buf_used;
+  logic                            deq_hold;
+  // Multicast BM <-> MCR
+  mc_frame_t                       mc_frm;
+  logic                            mc_frm_rdy;
+  mc_copy_req_t                    mc_copy;
+  logic                            mc_copy_rdy;
+  mc_copy_res_t                    mc_res;
   logic          [           NP:0] credit_ret;
   logic          [           NP:0] pause;
   // Cell reads PED <-> BM
@@ -201,6 +222,11 @@ module ita_esw
   logic                            irq_bm_no_pd;
   logic                            irq_ped_underrun;
   logic                            irq_rsv_trap;
+  logic                            irq_mcr_drop;
+  logic                            irq_lpm_drained;
+  logic                            irq_em_learn_fail;
+  logic                            irq_em_learn_ntf;
+  logic                            irq_em_age_out;
 
   // -----------------------------------------------------------------------------------------
   // CTL: AXI4-Lite, register file, table access, interrupts
@@ -244,10 +270,11 @@ module ita_esw
   );
 
   // Exactly one unit answers an access; the others drive zeros.
-  assign ta_rsp = ing_ta_rsp | rsv_ta_rsp | em_ta_rsp | bm_ta_rsp | qm_ta_rsp | sch_ta_rsp |
-      ped_ta_rsp | obs_ta_rsp;
+  assign ta_rsp = ing_ta_rsp | rsv_ta_rsp | lpm_ta_rsp | em_ta_rsp | bm_ta_rsp | qm_ta_rsp |
+      mcr_ta_rsp | sch_ta_rsp | ped_ta_rsp | obs_ta_rsp;
 
-  assign init_done = rsv_init_done & em_init_done & bm_init_done & qm_init_done & obs_init_done;
+  assign init_done = rsv_init_done & lpm_init_done & em_init_done & bm_init_done & qm_init_done &
+      mcr_init_done & obs_init_done & ped_init_done;
 
   always_comb begin
     irq_evt                    = '0;
@@ -257,6 +284,11 @@ module ita_esw
     irq_evt[IRQ_BM_NO_PD]      = irq_bm_no_pd;
     irq_evt[IRQ_PED_UNDERRUN]  = irq_ped_underrun;
     irq_evt[IRQ_RSV_TRAP]      = irq_rsv_trap;
+    irq_evt[IRQ_MCR_DROP]      = irq_mcr_drop;
+    irq_evt[IRQ_LPM_DRAINED]   = irq_lpm_drained;
+    irq_evt[IRQ_EM_LEARN_FAIL] = irq_em_learn_fail;
+    irq_evt[IRQ_EM_LEARN_NTF]  = irq_em_learn_ntf;
+    irq_evt[IRQ_EM_AGE_OUT]    = irq_em_age_out;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -300,7 +332,7 @@ module ita_esw
   // PRS: header parser
   // -----------------------------------------------------------------------------------------
   // A table access that claims a lookup slot holds the next parse result one cycle.
-  assign res_hold = em_ta_stall | rsv_ta_stall;
+  assign res_hold = em_ta_stall | rsv_ta_stall | lpm_ta_stall;
 
   ita_prs #(
       .CFG(CFG)
@@ -337,9 +369,12 @@ module ita_esw
       .o_lkp_dkey  (lkp_dkey),
       .o_lkp_skey  (lkp_skey),
       .o_lkp_learn (lkp_learn),
+      .o_lkp_port  (lkp_port),
       .i_em_vld    (em_vld),
       .i_em_dst    (em_dst),
       .i_em_src    (em_src),
+      .o_lpm_key   (lpm_key),
+      .i_lpm_res   (lpm_res),
       .i_ta_req    (ta_req),
       .o_ta_rsp    (rsv_ta_rsp),
       .o_ta_stall  (rsv_ta_stall),
@@ -349,44 +384,47 @@ module ita_esw
       .o_init_done (rsv_init_done)
   );
 
-  // Learning and aging are not in this release: the maintenance ports are idle and their
-  // outputs unused.
-  /* verilator lint_off PINCONNECTEMPTY */
+  // -----------------------------------------------------------------------------------------
+  // LPM: prefix-match engine, keyed by the resolver at its stage 0
+  // -----------------------------------------------------------------------------------------
+  ita_lpm #(
+      .CFG(CFG)
+  ) u_lpm (
+      .i_clk        (i_core_clk),
+      .i_rst_n      (core_rst_n),
+      .i_key        (lpm_key),
+      .o_res        (lpm_res),
+      .i_ta_req     (ta_req),
+      .o_ta_rsp     (lpm_ta_rsp),
+      .o_ta_stall   (lpm_ta_stall),
+      .o_irq_drained(irq_lpm_drained),
+      .o_init_done  (lpm_init_done)
+  );
+
+  // The learn engine and the aging sweeper sit inside EM; learning and aging are off after
+  // reset (TBL_EM_CFG).
   ita_em #(
       .CFG(CFG)
   ) u_em (
-      .i_clk         (i_core_clk),
-      .i_rst_n       (core_rst_n),
-      .i_lkp_vld     (lkp_vld),
-      .i_lkp_dkey    (lkp_dkey),
-      .i_lkp_skey    (lkp_skey),
-      .i_lkp_learn   (lkp_learn),
-      .o_res_vld     (em_vld),
-      .o_res_dst     (em_dst),
-      .o_res_src     (em_src),
-      .i_ta_req      (ta_req),
-      .o_ta_rsp      (em_ta_rsp),
-      .o_ta_stall    (em_ta_stall),
-      .i_mnt_wr_vld  (1'b0),
-      .o_mnt_wr_rdy  (),
-      .i_mnt_wr_tbl  (ita_em_pkg::em_tbl_e'(0)),
-      .i_mnt_wr_idx  ('0),
-      .i_mnt_wr_entry('0),
-      .i_mnt_rd_vld  (1'b0),
-      .o_mnt_rd_rdy  (),
-      .i_mnt_rd_tbl  (ita_em_pkg::em_tbl_e'(0)),
-      .i_mnt_rd_idx  ('0),
-      .o_mnt_rd_vld  (),
-      .o_mnt_rd_entry(),
-      .o_mnt_rd_hit  (),
-      .i_mnt_hit_vld (1'b0),
-      .o_mnt_hit_rdy (),
-      .i_mnt_hit_tbl (ita_em_pkg::em_tbl_e'(0)),
-      .i_mnt_hit_idx ('0),
-      .i_mnt_hit_val (1'b0),
-      .o_init_done   (em_init_done)
+      .i_clk           (i_core_clk),
+      .i_rst_n         (core_rst_n),
+      .i_lkp_vld       (lkp_vld),
+      .i_lkp_dkey      (lkp_dkey),
+      .i_lkp_skey      (lkp_skey),
+      .i_lkp_learn     (lkp_learn),
+      .i_lkp_port      (lkp_port),
+      .o_res_vld       (em_vld),
+      .o_res_dst       (em_dst),
+      .o_res_src       (em_src),
+      .i_ta_req        (ta_req),
+      .o_ta_rsp        (em_ta_rsp),
+      .o_ta_stall      (em_ta_stall),
+      .o_evt_em        (evt.em),
+      .o_irq_learn_fail(irq_em_learn_fail),
+      .o_irq_learn_ntf (irq_em_learn_ntf),
+      .o_irq_age_out   (irq_em_age_out),
+      .o_init_done     (em_init_done)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // -----------------------------------------------------------------------------------------
   // BM: buffer manager
@@ -405,6 +443,14 @@ module ita_esw
       .o_res_credit       (res_credit),
       .o_enq              (enq),
       .i_pd_free          (pd_free),
+      .i_q_cells          (q_cells),
+      .i_port_cells       (port_cells),
+      .o_buf_used         (buf_used),
+      .o_mc_frm           (mc_frm),
+      .i_mc_frm_rdy       (mc_frm_rdy),
+      .i_mc_copy          (mc_copy),
+      .o_mc_copy_rdy      (mc_copy_rdy),
+      .o_mc_res           (mc_res),
       .i_rd_req           (rd_req),
       .o_rd_rsp           (rd_rsp),
       .o_rd_data          (rd_data),
@@ -421,37 +467,65 @@ module ita_esw
   );
 
   // -----------------------------------------------------------------------------------------
+  // MCR: multicast replicator (its copies reach QM through BM's enqueue stage)
+  // -----------------------------------------------------------------------------------------
+  ita_mcr #(
+      .CFG(CFG)
+  ) u_mcr (
+      .i_clk      (i_core_clk),
+      .i_rst_n    (core_rst_n),
+      .i_frm      (mc_frm),
+      .o_frm_rdy  (mc_frm_rdy),
+      .o_copy     (mc_copy),
+      .i_copy_rdy (mc_copy_rdy),
+      .i_res      (mc_res),
+      .i_ta_req   (ta_req),
+      .o_ta_rsp   (mcr_ta_rsp),
+      .o_evt_copy (evt.mc_copy),
+      .o_evt_qdrop(evt.mc_qdrop),
+      .o_evt_drop (evt.mc_drop),
+      .o_irq_drop (irq_mcr_drop),
+      .o_init_done(mcr_init_done)
+  );
+
+  // -----------------------------------------------------------------------------------------
   // QM: queue manager
   // -----------------------------------------------------------------------------------------
   ita_qm #(
       .CFG(CFG)
   ) u_qm (
-      .i_clk      (i_core_clk),
-      .i_rst_n    (core_rst_n),
-      .i_ts       (ts),
-      .i_enq      (enq),
-      .o_pd_free  (pd_free),
-      .i_deq      (deq_req),
-      .o_deq_rsp  (deq_rsp),
-      .o_q_pkts   (q_pkts),
-      .o_evt_enq  (evt.enq),
-      .o_evt_deq  (evt.deq),
-      .i_ta_req   (ta_req),
-      .o_ta_rsp   (qm_ta_rsp),
-      .o_init_done(qm_init_done)
+      .i_clk       (i_core_clk),
+      .i_rst_n     (core_rst_n),
+      .i_ts        (ts),
+      .i_enq       (enq),
+      .o_pd_free   (pd_free),
+      .i_deq       (deq_req),
+      .o_deq_rsp   (deq_rsp),
+      .o_q_pkts    (q_pkts),
+      .o_q_cells   (q_cells),
+      .o_port_cells(port_cells),
+      .o_deq_hold  (deq_hold),
+      .o_evt_enq   (evt.enq),
+      .o_evt_deq   (evt.deq),
+      .i_ta_req    (ta_req),
+      .o_ta_rsp    (qm_ta_rsp),
+      .o_init_done (qm_init_done)
   );
 
   // -----------------------------------------------------------------------------------------
   // SCH: egress scheduler
   // -----------------------------------------------------------------------------------------
   ita_sch #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .DEQ_LAT(ita_qm_pkg::QM_DEQ_LAT)
   ) u_sch (
       .i_clk       (i_core_clk),
       .i_rst_n     (core_rst_n),
       .i_q_pkts    (q_pkts),
+      .i_deq_rsp   (deq_rsp),
       .i_credit_ret(credit_ret),
       .i_pause     (pause),
+      .i_deq_hold  (deq_hold),
       .o_deq_req   (deq_req),
       .i_ta_req    (ta_req),
       .o_ta_rsp    (sch_ta_rsp)
@@ -475,6 +549,8 @@ module ita_esw
       .i_rd_data      (rd_data),
       .i_rd_hold      (rd_hold),
       .i_tx_enable    (tx_enable),
+      .i_router_mac   (router_mac),
+      .o_init_done    (ped_init_done),
       .i_ta_req       (ta_req),
       .o_ta_rsp       (ped_ta_rsp),
       .o_evt_tx       (evt.tx),
@@ -509,6 +585,12 @@ module ita_esw
       .i_clk      (i_core_clk),
       .i_rst_n    (core_rst_n),
       .i_evt      (evt),
+      .i_ts       (ts),
+      .i_deq_rsp  (deq_rsp),
+      .i_q_cells  (q_cells),
+      .i_buf_used (buf_used),
+      .i_snap_req (1'b0),
+      .i_init_done(init_done),
       .i_ta_req   (ta_req),
       .o_ta_rsp   (obs_ta_rsp),
       .o_init_done(obs_init_done)
@@ -523,9 +605,11 @@ module ita_esw
       {
         ing_ta_rsp.vld,
         rsv_ta_rsp.vld,
+        lpm_ta_rsp.vld,
         em_ta_rsp.vld,
         bm_ta_rsp.vld,
         qm_ta_rsp.vld,
+        mcr_ta_rsp.vld,
         sch_ta_rsp.vld,
         ped_ta_rsp.vld,
         obs_ta_rsp.vld
