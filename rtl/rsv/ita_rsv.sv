@@ -1,14 +1,17 @@
-// ita_rsv: action resolver: one packet descriptor per parse result, bridging part.
+// ita_rsv: action resolver: one packet descriptor per parse result: bridging, routing and the
+// replication decisions.
 //
 // Function: ingress port (pipeline inject: the port it acts as), ingress VLAN (outer tag VID,
 // else the port default VLAN), VLAN table checks, router-MAC check, traffic class (port
 // default, PCP or DSCP by the port's trust mode), the two exact-match lookups (destination and
-// source key in one cycle, through the EM ports of the top), the written precedence
-// (ita_rsv_resolve) and, as the final stage, the replication placeholder drop.
-// Latency: RSV_LAT = 8 cycles, fixed: i_res_vld in cycle 0, o_desc_vld in cycle 8.
-// Stages: 0 port table and DSCP map read; 1 VID, VLAN table and PCP map read; 2 EM lookup
-// presented, VLAN checks; 3..5 wait for EM (EM_LATENCY); 6 EM results and precedence;
-// 7 replication placeholder drop; output register.
+// source key in one cycle), the prefix lookup of the destination (IPv4, IPv6 or MPLS label,
+// started from the parse result), the next-hop and group tables, and the written precedence
+// (ita_rsv_resolve) with its mirror and copy-to-CPU decisions.
+// Latency: RSV_LAT = 11 cycles, fixed: i_res_vld in cycle 0, o_desc_vld in cycle 11.
+// Stages: 0 port table and DSCP map read, prefix lookup presented; 1 VID, VLAN table and PCP
+// map read; 2 EM lookups presented, VLAN checks; 3..5 wait for EM (EM_LATENCY); 6 EM results
+// taken; 7, 8 wait; 9 LPM result (LPM_LATENCY), next-hop and group reads; 10 precedence;
+// output register.
 // Handshakes: none. One descriptor per parse result, in order, at most one per cycle; the
 // resolver never stalls. o_ta_stall asks the top to leave one input slot idle so that a
 // waiting table-access read gets a read port. Receive enable is applied by the ingress
@@ -32,9 +35,13 @@ module ita_rsv
     output em_key_t       o_lkp_dkey,
     output em_key_t       o_lkp_skey,
     output logic          o_lkp_learn,
+    output port_t         o_lkp_port,
     input  logic          i_em_vld,
     input  em_result_t    i_em_dst,
     input  em_result_t    i_em_src,
+    // Prefix lookup, result LPM_LATENCY cycles later
+    output lpm_key_t      o_lpm_key,
+    input  lpm_result_t   i_lpm_res,
     // Table-access bus
     input  ta_req_t       i_ta_req,
     output ta_rsp_t       o_ta_rsp,
@@ -48,29 +55,59 @@ module ita_rsv
     output logic          o_init_done
 );
 
-  localparam int unsigned RSV_LAT = 8;
+  localparam int unsigned LPM_STAGE = 0;  // stage at which the prefix lookup is presented
   localparam int unsigned LKP_STAGE = 2;  // stage at which the EM lookups are presented
-  localparam int unsigned DEC_STAGE = LKP_STAGE + EM_LATENCY;  // EM results arrive
+  localparam int unsigned EM_STAGE = LKP_STAGE + EM_LATENCY;  // EM results arrive
+  localparam int unsigned LPM_RES_STAGE = LPM_STAGE + LPM_LATENCY;  // LPM result arrives
+  localparam int unsigned TBL_STAGE = LPM_RES_STAGE;  // next-hop and group reads
+  localparam int unsigned DEC_STAGE = TBL_STAGE + 1;  // precedence
+  localparam int unsigned RSV_LAT = DEC_STAGE + 1;
+  localparam int unsigned NCH = DEC_STAGE - LKP_STAGE;  // record registers, stages 3..10
   localparam int unsigned PAW = idx_w(all_ports(CFG));
   localparam int unsigned VAW = idx_w(CFG.VLANS);
+  localparam int unsigned NAW = idx_w(CFG.NHOPS);
+  localparam int unsigned GAW = idx_w(CFG.NGROUPS);
   localparam port_t CPU_PORT = port_t'(cpu_port(CFG));
   localparam int unsigned MAX_Q = CFG.NQUEUES - 1;
+  localparam int unsigned IPV4_HDR_B = 20;  // IPv4 header without options
 
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_rsv: configuration CFG fails cfg_check");
   end
-  if (DEC_STAGE + 2 != RSV_LAT || RSV_LAT > 12) begin : g_lat_error
-    $error("ita_rsv: stages do not add up to RSV_LAT, or RSV_LAT exceeds the 12-cycle budget");
+  if (EM_STAGE > TBL_STAGE || EM_STAGE <= LKP_STAGE || RSV_LAT > 12) begin : g_lat_error
+    $error("ita_rsv: EM results after the table stage, or RSV_LAT exceeds the 12-cycle budget");
   end
 
   // -----------------------------------------------------------------------------------------
-  // Stage 0: ingress port, early flags; port table and DSCP map reads
+  // Stage 0: ingress port, early flags, routing flags; prefix lookup; port table and DSCP
+  // map reads
   // -----------------------------------------------------------------------------------------
-  rsv_pkt_t  s0;
-  logic      s0_port_ok;
-  vlan_tci_t s0_tci;  // outer tag
+  rsv_pkt_t          s0;
+  logic              s0_port_ok;
+  vlan_tci_t         s0_tci;  // outer tag
+  logic              s0_mpls;
+  logic              s0_ipv4;
+  logic              s0_ipv6;
+  lpm_family_e       s0_fam;
+  logic        [7:0] s0_ttl;
+  logic        [7:0] s0_v4_end;  // first byte after the IPv4 header
+  logic        [7:0] s0_v4_len;  // IPv4 header bytes
+  logic              s0_v4_opt;  // IPv4 options (or an IPv4 header whose end is not known)
 
   assign s0_tci = i_res.vlan0_tci;
+
+  always_comb begin
+    s0_mpls = i_res.present[HDR_MPLS0];
+    s0_ipv4 = i_res.present[HDR_IPV4];
+    s0_ipv6 = i_res.present[HDR_IPV6];
+    s0_fam = s0_mpls ? LPM_MPLS : (s0_ipv4 ? LPM_IPV4 : LPM_IPV6);
+    s0_ttl = s0_mpls ? i_res.mpls0[7:0] : i_res.ttl;
+    s0_v4_end = (i_res.present[HDR_TCP] || i_res.present[HDR_UDP]) ? i_res.off.l4 :
+                i_res.off.payload;
+    s0_v4_len = s0_v4_end - i_res.off.l3;
+    s0_v4_opt = !(i_res.present[HDR_TCP] || i_res.present[HDR_UDP] ||
+                  i_res.present[HDR_PAYLOAD]) || (s0_v4_len != 8'(IPV4_HDR_B));
+  end
 
   always_comb begin
     s0 = '0;
@@ -81,7 +118,7 @@ module ita_rsv
     s0.has_tag = i_res.present[HDR_VLAN0];
     s0.tag_vid = s0_tci.vid;
     s0.tag_pcp = s0_tci.pcp;
-    s0.is_ip = i_res.present[HDR_IPV4] || i_res.present[HDR_IPV6];
+    s0.is_ip = s0_ipv4 || s0_ipv6;
     s0.malformed = i_res.malformed;
     s0.directed = (i_res.meta.inj_mode == INJ_DIRECTED);
     s0.inj_port = i_res.meta.inj_port;
@@ -99,45 +136,78 @@ module ita_rsv
     s0.ts = i_res.meta.ts;
     s0.rsvd_mc = (i_res.mac_da[47:4] == RSVD_MC_PREFIX);
     s0.router_da = (i_res.mac_da == i_router_mac);
+    s0.l3 = s0_mpls || s0_ipv4 || s0_ipv6;
+    s0.lpm_lkp = s0.router_da && s0.l3 && !s0.malformed && !s0.inj_bad && !s0.directed;
+    s0.fam_ip = !s0_mpls;
+    s0.ttl_expired = (s0_ttl <= 8'd1);
+    s0.ip_exc = i_res.fragmented || (s0_ipv4 && s0_v4_opt);
   end
 
-  rsv_port_t           port_cfg;
-  rsv_tc_t             dscp_tc;
-  rsv_vlan_t           vlan;
-  rsv_tc_t             pcp_tc;
-  logic                vlan_re;
-  logic      [VAW-1:0] vlan_addr;
-  logic      [    2:0] pcp_addr;
-  logic                init_done;
+  // Prefix lookup of the destination, straight from the parse result.
+  always_comb begin
+    o_lpm_key        = '0;
+    o_lpm_key.vld    = i_res_vld && s0.lpm_lkp;
+    o_lpm_key.family = s0_fam;
+    case (s0_fam)
+      LPM_MPLS: o_lpm_key.addr = {i_res.mpls0[31:12], 44'b0};
+      LPM_IPV4: o_lpm_key.addr = {i_res.ip_dst[31:0], 32'b0};
+      default:  o_lpm_key.addr = i_res.ip_dst[127:64];
+    endcase
+  end
+
+  rsv_port_t                 port_cfg;
+  rsv_tc_t                   dscp_tc;
+  rsv_vlan_t                 vlan;
+  rsv_tc_t                   pcp_tc;
+  rsv_nhop_t                 nhop;
+  rsv_group_t                group;
+  rsv_config_t               config_e;
+  logic        [MAX_PORTS:0] egr_mirror;
+  logic                      vlan_re;
+  logic        [    VAW-1:0] vlan_addr;
+  logic        [        2:0] pcp_addr;
+  logic                      nhop_re;
+  logic        [    NAW-1:0] nhop_addr;
+  logic                      group_re;
+  logic        [    GAW-1:0] group_addr;
+  logic                      init_done;
 
   // Stage registers: valid flags (control, reset) and packet records (datapath).
-  logic                s1_vld_r;
-  logic                s2_vld_r;
-  rsv_pkt_t            s1_r;
-  rsv_pkt_t            s2_r;
-  rsv_tc_t             s2_dscp_tc_r;
+  logic                      s1_vld_r;
+  logic                      s2_vld_r;
+  rsv_pkt_t                  s1_r;
+  rsv_pkt_t                  s2_r;
+  rsv_tc_t                   s2_dscp_tc_r;
 
   ita_rsv_tables #(
       .CFG(CFG)
   ) u_tables (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_port_re  (i_res_vld),
-      .i_port_addr(s0_port_ok ? PAW'(s0.ing_port) : '0),
-      .o_port     (port_cfg),
-      .i_dscp_re  (i_res_vld),
-      .i_dscp_addr(i_res.dscp),
-      .o_dscp_tc  (dscp_tc),
-      .i_vlan_re  (vlan_re),
-      .i_vlan_addr(vlan_addr),
-      .o_vlan     (vlan),
-      .i_pcp_re   (s1_vld_r),
-      .i_pcp_addr (pcp_addr),
-      .o_pcp_tc   (pcp_tc),
-      .i_ta_req   (i_ta_req),
-      .o_ta_rsp   (o_ta_rsp),
-      .o_ta_stall (o_ta_stall),
-      .o_init_done(init_done)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_port_re   (i_res_vld),
+      .i_port_addr (s0_port_ok ? PAW'(s0.ing_port) : '0),
+      .o_port      (port_cfg),
+      .i_dscp_re   (i_res_vld),
+      .i_dscp_addr (i_res.dscp),
+      .o_dscp_tc   (dscp_tc),
+      .i_vlan_re   (vlan_re),
+      .i_vlan_addr (vlan_addr),
+      .o_vlan      (vlan),
+      .i_pcp_re    (s1_vld_r),
+      .i_pcp_addr  (pcp_addr),
+      .o_pcp_tc    (pcp_tc),
+      .i_nhop_re   (nhop_re),
+      .i_nhop_addr (nhop_addr),
+      .o_nhop      (nhop),
+      .i_group_re  (group_re),
+      .i_group_addr(group_addr),
+      .o_group     (group),
+      .o_config    (config_e),
+      .o_egr_mirror(egr_mirror),
+      .i_ta_req    (i_ta_req),
+      .o_ta_rsp    (o_ta_rsp),
+      .o_ta_stall  (o_ta_stall),
+      .o_init_done (init_done)
   );
 
   assign o_init_done = init_done;
@@ -156,6 +226,7 @@ module ita_rsv
   always_comb begin
     s1 = s1_r;
     s1.mirror = port_cfg.mirror;
+    s1.learn_en = port_cfg.learn_en;
     // A priority tag (VID 0) takes the port default VLAN like an untagged frame.
     s1.vid = (s1_r.has_tag && s1_r.tag_vid != '0) ? s1_r.tag_vid : port_cfg.dflt_vid;
     s1.pri = s1_r.has_tag ? s1_r.tag_pcp : port_cfg.dflt_pri;
@@ -202,105 +273,107 @@ module ita_rsv
   assign o_lkp_vld   = s2_vld_r && s2.lkp;
   assign o_lkp_dkey  = '{vid: s2_r.vid, mac: s2_r.mac_da};
   assign o_lkp_skey  = '{vid: s2_r.vid, mac: s2_r.mac_sa};
-  assign o_lkp_learn = vlan.learn_en && !s2.unknown_vlan && !s2.filtered;
+  assign o_lkp_learn = vlan.learn_en && s2_r.learn_en && !s2.unknown_vlan && !s2.filtered;
+  assign o_lkp_port  = s2_r.ing_port;
 
   // -----------------------------------------------------------------------------------------
-  // Stages 3 to DEC_STAGE: the packet record waits for the EM results
+  // Stages 3 to DEC_STAGE: the packet record waits for the EM and LPM results; chain_r[i]
+  // holds the record of stage LKP_STAGE + 1 + i
   // -----------------------------------------------------------------------------------------
-  localparam int unsigned NWAIT = DEC_STAGE - LKP_STAGE;  // registers from stage 2 on
+  logic     chain_vld_r [NCH];
+  rsv_pkt_t chain_r     [NCH];
+  rsv_pkt_t chain_in    [NCH];  // input of chain_r[i]: the record leaving stage LKP_STAGE + i
+  logic     chain_in_vld[NCH];
 
-  logic     wait_vld_r[NWAIT];
-  rsv_pkt_t wait_r    [NWAIT];
+  assign chain_in[0]     = s2;
+  assign chain_in_vld[0] = s2_vld_r;
+
+  for (genvar i = 1; i < NCH; i++) begin : g_chain_in
+    localparam int unsigned STAGE = LKP_STAGE + i;  // stage of chain_r[i-1]
+    always_comb begin
+      chain_in[i] = chain_r[i-1];
+      if (STAGE == EM_STAGE) begin
+        // Packets without lookups (directed inject, malformed, bad inject header) see a miss.
+        chain_in[i].dst = chain_r[i-1].lkp ? i_em_dst : '0;
+        chain_in[i].src = chain_r[i-1].lkp ? i_em_src : '0;
+      end
+      if (STAGE == LPM_RES_STAGE) begin
+        chain_in[i].lpm_hit  = chain_r[i-1].lpm_lkp && i_lpm_res.hit;
+        chain_in[i].lpm_nhop = chain_r[i-1].lpm_lkp ? i_lpm_res.nhop : '0;
+      end
+    end
+    assign chain_in_vld[i] = chain_vld_r[i-1];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_vld_r <= 1'b0;
       s2_vld_r <= 1'b0;
-      for (int i = 0; i < NWAIT; i++) begin
-        wait_vld_r[i] <= 1'b0;
+      for (int i = 0; i < NCH; i++) begin
+        chain_vld_r[i] <= 1'b0;
       end
     end else begin
-      s1_vld_r      <= i_res_vld;
-      s2_vld_r      <= s1_vld_r;
-      wait_vld_r[0] <= s2_vld_r;
-      for (int i = 1; i < NWAIT; i++) begin
-        wait_vld_r[i] <= wait_vld_r[i-1];
+      s1_vld_r <= i_res_vld;
+      s2_vld_r <= s1_vld_r;
+      for (int i = 0; i < NCH; i++) begin
+        chain_vld_r[i] <= chain_in_vld[i];
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s2_vld_r) begin
-      wait_r[0] <= s2;
-    end
-  end
-
-  for (genvar i = 1; i < NWAIT; i++) begin : g_wait
+  for (genvar i = 0; i < NCH; i++) begin : g_chain
     always_ff @(posedge i_clk) begin
-      if (wait_vld_r[i-1]) begin
-        wait_r[i] <= wait_r[i-1];
+      if (chain_in_vld[i]) begin
+        chain_r[i] <= chain_in[i];
       end
     end
   end
+
+  // Records at the EM, LPM and table stages.
+  localparam int unsigned EM_IDX = EM_STAGE - LKP_STAGE - 1;
+  localparam int unsigned TBL_IDX = TBL_STAGE - LKP_STAGE - 1;
+
+  logic       em_vld;
+  rsv_pkt_t   em_pkt;
+  logic       tbl_vld;
+  rsv_pkt_t   tbl_pkt;
+  em_result_t tbl_dst;
+
+  assign em_vld = chain_vld_r[EM_IDX];
+  assign em_pkt = chain_r[EM_IDX];
+  assign tbl_vld = chain_vld_r[TBL_IDX];
+  assign tbl_pkt = chain_r[TBL_IDX];
+  assign tbl_dst = tbl_pkt.dst;
+
+  // -----------------------------------------------------------------------------------------
+  // Stage TBL_STAGE: next-hop read at the LPM result, group read at the frame's group
+  // -----------------------------------------------------------------------------------------
+  assign nhop_re = tbl_vld && tbl_pkt.lpm_lkp && i_lpm_res.hit;
+  assign nhop_addr = i_lpm_res.nhop[NAW-1:0];
+  assign group_re = tbl_vld && tbl_pkt.lkp;
+  assign group_addr = (tbl_dst.hit && tbl_dst.dest.kind == EMD_GROUP) ?
+                      tbl_dst.dest.index[GAW-1:0] : tbl_pkt.flood_group[GAW-1:0];
 
   // -----------------------------------------------------------------------------------------
   // Stage DEC_STAGE: precedence
   // -----------------------------------------------------------------------------------------
-  rsv_pkt_t   dec_pkt;
-  logic       dec_vld;
-  em_result_t dec_dst;
-  em_result_t dec_src;
-  pkt_desc_t  dec_desc;
+  rsv_pkt_t  dec_pkt;
+  logic      dec_vld;
+  pkt_desc_t dec_desc;
 
-  assign dec_pkt = wait_r[NWAIT-1];
-  assign dec_vld = wait_vld_r[NWAIT-1];
-  // Packets without lookups (directed inject, malformed, bad inject header) see a miss.
-  assign dec_dst = dec_pkt.lkp ? i_em_dst : '0;
-  assign dec_src = dec_pkt.lkp ? i_em_src : '0;
+  assign dec_pkt = chain_r[NCH-1];
+  assign dec_vld = chain_vld_r[NCH-1];
 
   ita_rsv_resolve #(
       .CFG(CFG)
   ) u_resolve (
-      .i_pkt (dec_pkt),
-      .i_dst (dec_dst),
-      .i_src (dec_src),
-      .o_desc(dec_desc)
+      .i_pkt       (dec_pkt),
+      .i_nhop      (nhop),
+      .i_group     (group),
+      .i_cfg       (config_e),
+      .i_egr_mirror(egr_mirror),
+      .o_desc      (dec_desc)
   );
-
-  logic      s7_vld_r;
-  pkt_desc_t s7_desc_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s7_vld_r <= 1'b0;
-    end else begin
-      s7_vld_r <= dec_vld;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (dec_vld) begin
-      s7_desc_r <= dec_desc;
-    end
-  end
-
-  // -----------------------------------------------------------------------------------------
-  // Final stage: replication placeholder. The multicast replicator is not in this release,
-  // so a descriptor that needs a copy (group, mirror, copy to CPU) is dropped here with
-  // DROP_EMPTY_GROUP; the group, mirror and copy fields stay as resolved. With the
-  // replicator this block becomes a plain register stage.
-  // -----------------------------------------------------------------------------------------
-  pkt_desc_t out_desc;
-  logic      needs_copy;
-
-  always_comb begin
-    out_desc   = s7_desc_r;
-    needs_copy = (s7_desc_r.action == ACT_GROUP) || s7_desc_r.mirror || s7_desc_r.copy_cpu;
-    if (s7_desc_r.action != ACT_DROP && needs_copy) begin
-      out_desc.action      = ACT_DROP;
-      out_desc.drop_reason = DROP_EMPTY_GROUP;
-    end
-  end
 
   logic      desc_vld_r;
   logic      irq_trap_r;
@@ -311,15 +384,15 @@ module ita_rsv
       desc_vld_r <= 1'b0;
       irq_trap_r <= 1'b0;
     end else begin
-      desc_vld_r <= s7_vld_r;
-      irq_trap_r <= s7_vld_r && (out_desc.action != ACT_DROP) &&
-                    (out_desc.trap_reason != TRAP_NONE);
+      desc_vld_r <= dec_vld;
+      irq_trap_r <= dec_vld && (dec_desc.action != ACT_DROP) &&
+                    (dec_desc.trap_reason != TRAP_NONE) && !dec_desc.copy_cpu;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s7_vld_r) begin
-      desc_r <= out_desc;
+    if (dec_vld) begin
+      desc_r <= dec_desc;
     end
   end
 
@@ -327,10 +400,13 @@ module ita_rsv
   assign o_irq_trap = irq_trap_r;
   assign o_desc     = desc_r;
 
-  // Parse-result fields for the prefix engine, the editor and the observability unit, and the
-  // tag's drop eligible bit, are not used by the bridging part of the resolver.
+  // Parse-result fields for the editor and the observability unit, and the tag's drop
+  // eligible bit, are not used by the resolver; group index bits above the configured groups
+  // are zero (the VLAN table and the exact-match engine refuse larger ones); the port table's
+  // egress mirror bit is read from the tables' register copy.
   logic unused_res_bits;
-  assign unused_res_bits = ^{i_res, s0_tci.dei};
+  assign unused_res_bits = ^{i_res, s0_tci.dei, em_pkt, tbl_pkt, tbl_dst, i_lpm_res.nhop,
+                             port_cfg.egr_mirror};
 
   // -----------------------------------------------------------------------------------------
   // Assertions
@@ -339,13 +415,25 @@ module ita_rsv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_vld |-> ##(RSV_LAT) o_desc_vld)
   else $error("ita_rsv: descriptor not RSV_LAT cycles after its parse result");
 
+  // No descriptor without a parse result, checked in two steps (stage 2, then the output).
+  a_no_spurious_stage2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_vld_r |-> $past(i_res_vld, 2))
+  else $error("ita_rsv: stage 2 valid without a parse result");
+
   a_no_spurious_desc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_vld |-> $past(i_res_vld, RSV_LAT))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_vld |-> $past(
+      s2_vld_r, RSV_LAT - LKP_STAGE
+  ))
   else $error("ita_rsv: descriptor without a parse result");
 
   a_em_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_em_vld == (dec_vld && dec_pkt.lkp))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_em_vld == (em_vld && em_pkt.lkp))
   else $error("ita_rsv: EM result not aligned with the packet that looked it up");
+
+  a_lpm_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_lpm_res.vld == (tbl_vld && tbl_pkt.lpm_lkp))
+  else $error("ita_rsv: LPM result not aligned with the packet that looked it up");
 
   a_res_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_vld |-> init_done)
@@ -356,6 +444,23 @@ module ita_rsv
                    o_desc_vld |->
                    ((o_desc.action == ACT_DROP) == (o_desc.drop_reason != DROP_NONE)))
   else $error("ita_rsv: drop without a reason, or a reason without a drop");
+
+  a_drop_no_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_vld && o_desc.action == ACT_DROP |->
+                   !o_desc.mirror && !o_desc.copy_cpu && o_desc.trap_reason == TRAP_NONE)
+  else $error("ita_rsv: dropped frame with a mirror, copy or trap");
+
+  a_copy_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_vld && o_desc.action != ACT_DROP |->
+                   (o_desc.copy_cpu == (o_desc.trap_reason == TRAP_COPY)))
+  else $error("ita_rsv: copy-to-CPU without TRAP_COPY, or TRAP_COPY without a copy");
+
+  a_group_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_vld && o_desc.action == ACT_GROUP |-> (o_desc.rep_len != '0))
+  else $error("ita_rsv: group descriptor with an empty list");
 
   // The queue bound is constant where a port has eight queues.
   /* verilator lint_off CMPCONST */
@@ -368,7 +473,8 @@ module ita_rsv
 
   a_trap_to_cpu :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_desc_vld && o_desc.action == ACT_FORWARD && o_desc.trap_reason != TRAP_NONE
+                   o_desc_vld && o_desc.action == ACT_FORWARD &&
+                   o_desc.trap_reason != TRAP_NONE && !o_desc.copy_cpu
                    |-> (o_desc.dst_port == CPU_PORT) && o_desc.rw.trap_hdr)
   else $error("ita_rsv: trapped frame not to the CPU port with the trap header");
 

@@ -16,13 +16,15 @@ package ita_rsv_pkg;
     // 2'd3 is reserved and acts as TRUST_PORT
   } trust_e;
 
-  // TBL_RSV_PORT, one entry per port, the CPU port included (index = port id). 18 bits:
-  // dflt_vid 11:0, dflt_pri 14:12, trust 16:15, mirror 17.
+  // TBL_RSV_PORT, one entry per port, the CPU port included (index = port id). 20 bits:
+  // dflt_vid 11:0, dflt_pri 14:12, trust 16:15, mirror 17, egr_mirror 18, learn_en 19.
   typedef struct packed {
-    logic       mirror;    // mirror every frame forwarded from this port (ingress mirroring)
+    logic       learn_en;    // source lookups of frames from this port may learn
+    logic       egr_mirror;  // mirror unicast frames to this port (egress mirroring)
+    logic       mirror;      // mirror every frame forwarded from this port (ingress mirroring)
     trust_e     trust;
-    logic [2:0] dflt_pri;  // priority of untagged frames, and of every frame under TRUST_PORT
-    vid_t       dflt_vid;  // VLAN of untagged and priority-tagged frames
+    logic [2:0] dflt_pri;    // priority of untagged frames, and of every frame under TRUST_PORT
+    vid_t       dflt_vid;    // VLAN of untagged and priority-tagged frames
   } rsv_port_t;
 
   // TBL_RSV_VLAN, one entry per VID below CFG.VLANS. 31 bits: member 8:0, untagged 17:9,
@@ -36,6 +38,46 @@ package ita_rsv_pkg;
     logic [MAX_PORTS:0] untagged;     // egress ports that send the VLAN untagged
     logic [MAX_PORTS:0] member;       // member ports (ingress filter, bit = port id)
   } rsv_vlan_t;
+
+  // Next-hop action (forwarding half).
+  typedef enum logic [1:0] {
+    NH_DROP    = 2'd0,  // drop with DROP_NEXT_HOP (the entry as the init sweep leaves it)
+    NH_FORWARD = 2'd1,  // route to the next hop's port
+    NH_TRAP    = 2'd2   // trap to the CPU port with TRAP_ROUTE
+    // 2'd3 is refused by table access
+  } nh_action_e;
+
+  // TBL_RSV_NHOP, forwarding half, one entry per next hop. 25 bits: port 3:0, queue 6:4,
+  // queue_sel 7, action 9:8, mirror 10, copy_cpu 11, egr_vid 23:12, egr_untagged 24.
+  typedef struct packed {
+    logic       egr_untagged;  // the routed frame leaves without an outer tag
+    vid_t       egr_vid;       // VID of the routed frame's outer tag
+    logic       copy_cpu;      // also a copy to the CPU port (TRAP_COPY)
+    logic       mirror;        // also a copy to the mirror port
+    nh_action_e action;
+    logic       queue_sel;     // 1: egr_queue, 0: the frame's traffic-class queue
+    queue_t     egr_queue;
+    port_t      egr_port;
+  } rsv_nhop_t;
+
+  // TBL_RSV_GROUP, one entry per multicast group. 26 bits: rep_base 11:0, rep_len 24:12,
+  // excl_src 25.
+  typedef struct packed {
+    logic           excl_src;  // no copy to the ingress port
+    logic [REP_W:0] rep_len;   // replication-list entries, 0 = empty group
+    rep_idx_t       rep_base;  // first replication-list entry
+  } rsv_group_t;
+
+  // TBL_RSV_CONFIG, one entry (index 0). 11 bits: mir_port 3:0, mir_queue 6:4, no_route_trap 8,
+  // ttl_trap 9, ip_exc_trap 10.
+  typedef struct packed {
+    logic   ip_exc_trap;    // routed IPv4 options or fragment: 1 trap, 0 drop
+    logic   ttl_trap;       // routed TTL or hop limit at or below 1: 1 trap, 0 drop
+    logic   no_route_trap;  // routed frame without a matching prefix: 1 trap, 0 drop
+    logic   rsvd;
+    queue_t mir_queue;      // mirror copies: queue
+    port_t  mir_port;       // mirror copies: port
+  } rsv_config_t;
 
   // TBL_RSV_PCP_MAP (8 entries, index = PCP) and TBL_RSV_DSCP_MAP (64 entries, index = DSCP):
   // traffic class in bits 2:0.
@@ -71,8 +113,14 @@ package ita_rsv_pkg;
     ts_t                ts;
     logic               rsvd_mc;       // destination is a reserved multicast address
     logic               router_da;     // destination is the router MAC
+    logic               l3;            // MPLS label, IPv4 or IPv6 present (routable)
+    logic               lpm_lkp;       // a prefix lookup was issued for this packet
+    logic               fam_ip;        // the routable header is IPv4 or IPv6 (not MPLS)
+    logic               ttl_expired;   // TTL, hop limit or label TTL at or below 1
+    logic               ip_exc;        // IPv4 options or an IP fragment
     // from the port table, stage 1
     logic               mirror;
+    logic               learn_en;
     vid_t               vid;           // ingress VLAN
     logic [2:0]         pri;           // frame priority (tag PCP or port default)
     logic               vid_oob;       // VID at or above CFG.VLANS
@@ -85,6 +133,12 @@ package ita_rsv_pkg;
     logic [2:0]         tc;
     queue_t             dst_q;         // traffic class clipped to the port's queues
     logic               lkp;           // EM lookups were issued for this packet
+    // from the exact-match engine, stage EM_STAGE
+    em_result_t         dst;           // destination lookup (a miss without lookups)
+    em_result_t         src;           // source lookup
+    // from the prefix-match engine, stage LPM_RES_STAGE
+    logic               lpm_hit;
+    nhop_t              lpm_nhop;
   } rsv_pkt_t;
 
 endpackage : ita_rsv_pkg

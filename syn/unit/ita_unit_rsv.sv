@@ -1,5 +1,5 @@
 // ita_unit_rsv: synthesis and timing top of the action resolver alone, in the Edge-switch
-// configuration (make synth-unit UNIT=rsv).
+// configuration (make synth-unit UNIT=rsv) or in Lab-min (make pnr).
 //
 // Function: instantiates ita_rsv with CFG = CFG_EDGE; every port of the unit is a port of
 // this module, unchanged, so that the unit SDC puts its input and output delays on the
@@ -9,7 +9,9 @@ module ita_unit_rsv
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 #(
-    localparam cfg_t CFG = CFG_EDGE
+    // LAB = 1: CFG = CFG_LAB instead (make pnr); set by the flow settings
+    parameter  bit   LAB = 1'b0,
+    localparam cfg_t CFG = LAB ? CFG_LAB : CFG_EDGE
 ) (
     input  logic          i_clk,
     input  logic          i_rst_n,
@@ -23,6 +25,9 @@ module ita_unit_rsv
     output em_key_t       o_lkp_dkey,
     output em_key_t       o_lkp_skey,
     output logic          o_lkp_learn,
+    output port_t         o_lkp_port,
+    output lpm_key_t      o_lpm_key,
+    input  lpm_result_t   i_lpm_res,
     input  logic          i_em_vld,
     input  em_result_t    i_em_dst,
     input  em_result_t    i_em_src,
@@ -50,6 +55,9 @@ module ita_unit_rsv
       .o_lkp_dkey  (o_lkp_dkey),
       .o_lkp_skey  (o_lkp_skey),
       .o_lkp_learn (o_lkp_learn),
+      .o_lkp_port  (o_lkp_port),
+      .o_lpm_key   (o_lpm_key),
+      .i_lpm_res   (i_lpm_res),
       .i_em_vld    (i_em_vld),
       .i_em_dst    (i_em_dst),
       .i_em_src    (i_em_src),
