@@ -2,17 +2,21 @@ Buffer manager (BM)
 ===================
 
 The buffer manager joins the parser's words with the resolver's descriptors, writes every
-frame into 64-byte cells as its words arrive, admits the frame at its end (enqueue to the
-queue manager) or drops it, serves the editor's cell reads and frees unicast cells as they are
-read. It owns the packet buffer, the two free lists and the link RAM (cell -> next cell of its
-frame). Top module ``ita_bm`` (``rtl/bm/``), parameter ``CFG``.
+frame into 64-byte cells as its words arrive, decides at the frame's end whether it is
+dropped, enqueued as a unicast frame or handed to the multicast replicator, decides admission
+for every unicast frame and every copy in one enqueue stage, serves the editor's cell reads,
+frees unicast cells as they are read and multicast frames when their reference count reaches
+zero. It owns the packet buffer, the two free lists, the link RAM (cell -> next cell of its
+frame) and the reference RAM. Top module ``ita_bm`` (``rtl/bm/``), parameter ``CFG``.
 
 Files: ``ita_bm_pkg.sv`` (constants, internal types, table layouts), ``ita_bm.sv`` (top:
 banks, link RAM, free lists, FIFOs, event merge), ``ita_bm_align.sv`` (frame realignment),
 ``ita_bm_write.sv`` (cell allocation, linking, frame records), ``ita_bm_arb.sv`` (bank
-arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join and admission),
-``ita_bm_walk.sv`` (return of dropped frames' cells), ``ita_bm_ta.sv`` (table access),
-``ita_bm_hold.sv`` (read hold towards the editor). The free lists and
+arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join),
+``ita_bm_enq.sv`` (enqueue stage: round robin, admission decision), ``ita_bm_adm_cfg.sv``
+(admission configuration and its tables), ``ita_bm_ref.sv`` (reference counts, final FIFO),
+``ita_bm_walk.sv`` (return of dropped and released frames' cells), ``ita_bm_ta.sv`` (table
+access), ``ita_bm_hold.sv`` (read hold towards the editor, wait bounds). The free lists and
 the RAM-sized queues are the common cell ``ita_ram_fifo`` (first-word-fall-through FIFO on a
 one-read one-write RAM, with an optional fill sweep for free lists).
 
@@ -49,58 +53,171 @@ Function
   link entry of the frame's previous cell (link[previous] = new). The frame's last cell word
   pushes a frame record (head cell, cell count, exhaustion flag, counted length, source port,
   error marks) into the frame record FIFO (32 entries).
-* **Admission.** When a frame record and a descriptor are both at their FIFO heads, the frame
-  is dropped with exactly one reason, in this order of precedence, or else enqueued:
+* **Join.** When a frame record and a descriptor are both at their FIFO heads, the frame
+  is dropped with exactly one reason, in this order of precedence, or passed on:
 
   .. list-table::
      :header-rows: 1
 
      * - condition
-       - drop reason
+       - outcome
      * - error mark on the last word, truncation
-       - ``DROP_OVERSIZE``
+       - drop ``DROP_OVERSIZE``
      * - error mark on the last word, MAC error
-       - ``DROP_MAC_ERROR``
+       - drop ``DROP_MAC_ERROR``
      * - descriptor action ``ACT_DROP``
-       - the descriptor's ``drop_reason``
-     * - descriptor action ``ACT_GROUP`` (asserted never to arrive in this release)
-       - ``DROP_REPLICATION``
+       - drop, the descriptor's ``drop_reason``
      * - no free cell in both banks when a cell was needed (the rest of the frame was
          discarded, not written)
-       - ``DROP_BUF_EXHAUSTED``
-     * - no free packet descriptor in QM
-       - ``DROP_NO_DESCRIPTOR``
+       - drop ``DROP_BUF_EXHAUSTED``
+     * - ``ACT_GROUP``, or ``ACT_FORWARD`` with ``mirror`` or ``copy_cpu``
+       - multicast: handed to the replicator (``o_mc_frm``), see `Multicast references`_
+     * - ``ACT_FORWARD`` otherwise
+       - unicast: a request to the enqueue stage, see `Enqueue stage and admission`_
 
-  A forwarded frame becomes an ``enq_req_t`` to QM: ``port``/``queue`` from the descriptor,
-  ``pkt.head``, ``pkt.ncells``, ``pkt.len`` (counted) from the frame record, the editor's
-  fields, source port, trap and drop reasons, trace fields and ``ts_in`` from the
-  descriptor, ``mcast`` = 0; QM writes ``ts_enq``. QM's free-descriptor count ``i_pd_free``
-  is updated the cycle after QM takes an enqueue, so the admission counts the enqueue it issued
-  in the previous cycle against it: an enqueue never meets an empty descriptor pool.
-* **Drops** are counted on ``o_evt_drop_core`` (``idx`` = drop reason, ``bytes`` = counted
-  length), one per cycle. A forwarded frame dropped for ``DROP_BUF_EXHAUSTED`` or
-  ``DROP_NO_DESCRIPTOR`` is also counted on ``o_evt_qdrop`` against its destination queue
-  (``idx`` = global queue id = port x NQUEUES + queue): those are the queue-attributable drops
-  of this release; admission drops (``DROP_ADMISSION``) join them when the dynamic thresholds
-  are built. The editor's drop events (``i_evt_drop_ped``) pass to ``o_evt_drop_core`` in
-  cycles without a BM drop; in a cycle with one, ``o_evt_drop_ped_busy`` is high and the
-  editor holds its event. ``o_irq_exhausted`` and ``o_irq_no_pd`` pulse with a drop of that
-  reason.
-* **Freeing.** A dropped frame with cells goes to the walk queue (16 entries); the walker
-  pushes its cells back into their free lists, following the link RAM, in cycles where the
-  free-list push port of the cell's bank is not taken by a read free and (except for the
-  frame's last cell) the link RAM read port is not taken by a cell read or a table read. One
-  cell per cycle; a one-cell frame needs no link read, so dropped 64-byte frames return at one
-  frame per cycle. A unicast cell is freed by the read that carries ``free`` (the editor sets
-  it on the last read of each cell): it enters its bank's free list one cycle after the
-  request.
-* **Admission thresholds** (dynamic per-queue threshold against the free buffer, with a
-  per-queue reserve) are not in this release; they come with the full scheduler. The hook (a
-  per-queue occupancy input from QM) is not built either: the admission has a single place
-  (``ita_bm_admit``) where the threshold test goes.
-* **Multicast.** Multicast reference counts are not in this release (no replicator): BM
-  enqueues unicast only, ``mcast`` = 0, and the ``group``, ``copy_cpu`` and ``mirror`` fields
-  of the descriptor are not acted on.
+  These drops are the join's; they are counted on ``o_evt_drop_core`` (``idx`` = drop
+  reason, ``bytes`` = counted length) and, for an exhausted frame of action ``ACT_FORWARD``
+  (mirrored or copied or not), also on ``o_evt_qdrop`` against its destination queue (``idx``
+  = global queue id = port x ``NQUEUES`` + queue). An exhausted ``ACT_GROUP`` frame has no
+  single queue and is counted on ``o_evt_drop_core`` only. The join takes one frame per cycle;
+  it waits while its outcome cannot go on (enqueue stage busy with a request of the
+  replicator, replicator's frame FIFO full, walk queue or release reserve full, below), and a
+  join drop also waits in a cycle in which the enqueue stage decides a unicast request (the
+  two drop sources share the event outputs; at most two cycles).
+* **Drops of the editor.** The editor's drop events (``i_evt_drop_ped``) pass to
+  ``o_evt_drop_core`` in cycles without a BM drop; in a cycle with one,
+  ``o_evt_drop_ped_busy`` is high and the editor holds its event. ``o_irq_exhausted`` and
+  ``o_irq_no_pd`` pulse with a drop of that reason (join or enqueue stage; copies included).
+* **Freeing.** A dropped frame with cells goes to the walk queue (``BM_WALK_D`` = 16 frames);
+  a multicast frame whose reference count reaches zero goes to the release queue
+  (`Multicast references`_). The walker takes frames from both queues, alternating when both
+  hold one, and pushes their cells back into the free lists, following the link RAM, in two
+  steps per cell: the link read of the cell (not for a frame's last cell) in a cycle the link
+  RAM read port is free, then the push in a cycle the free-list push port of the cell's bank is
+  free. One cell per cycle when both are free; a one-cell frame needs no link read. A unicast
+  cell is freed by the read that carries ``free`` (the editor sets it on the last read of each
+  cell of a unicast frame): it enters its bank's free list one cycle after the request. The
+  walker's waits are bounded (`Wait bounds`_).
+
+Enqueue stage and admission
+---------------------------
+
+One enqueue stage (``ita_bm_enq``) decides admission and drives the queue manager's one
+enqueue per cycle, for the unicast frames of the join and for the copies of the replicator
+(``i_mc_copy``). It takes at most one request per cycle:
+
+* **Round robin.** When both the join's unicast request and a copy request wait, they take
+  turns (the one not taken last goes); a lone request goes at once. The unicast line-rate
+  target needs at most one request in 2 cycles on average (64-byte frames on eight ports:
+  one frame per 2.1 cycles) and the multicast target 8 copies in 55 cycles, so each side keeps
+  its rate.
+* **Pipeline.** Cycle g: the request is taken (``o_mc_copy_rdy`` / the join pops) into stage
+  1. Stage 1 (g+1): the queue's occupancy, reserve and alpha and the port's occupancy and
+  limit are selected; the threshold is formed. Stage 2 (g+2): the decision, registered:
+  ``o_enq`` (QM) valid in g+3 for an admitted frame or copy, the drop events and, for a copy,
+  the result ``o_mc_res``, also in g+3 (``BM_MC_RES_LAT`` = 3); a dropped unicast frame
+  pushes the walk queue and a frame's final the final FIFO in g+2. The decision of every request
+  counts every earlier admitted one: the occupancy from QM (``i_q_cells``, ``i_port_cells``,
+  which count an enqueue from the cycle after it) is corrected in stages 1 and 2 for the two
+  enqueues that QM does not count yet, and the free packet descriptors (``i_pd_free``) for the
+  enqueue of the previous cycle.
+* **Decision**, for a request of *n* cells to queue *q* of port *p* (a copy counts the whole
+  frame's cells against its own queue):
+
+  .. code-block:: text
+
+     occ    = cells of queue q (QM's count, corrected as above)
+     pocc   = cells of all queues of port p (likewise)
+     F      = free cells of both banks (two cycles before the decision)
+     S      = F - RESERVE_SUM when F > RESERVE_SUM, else 0        (shared free cells)
+     dyn_ok = ALPHA[q] == 0                                       (threshold off)
+           or ALPHA[q] in 1..10 and occ < S x 2^(ALPHA[q] - 7)   (1/64 .. 8)
+           (ALPHA[q] in 11..15: closed, dyn_ok = 0)
+     adm    = (occ + n <= RESERVE[q] or dyn_ok)
+              and (not PLIM_EN[p] or pocc + n <= PLIM[p])
+     adm and a free packet descriptor    -> enqueue
+     not adm                             -> drop DROP_ADMISSION
+     adm, no free packet descriptor      -> drop DROP_NO_DESCRIPTOR
+
+  ``S x 2^k`` is a shift (right for k < 0, left for k > 0); there is no divide. ``RESERVE_SUM``
+  is the sum of all queues' reserves, kept in a register and updated on each write of
+  ``TBL_BM_QADM``: the shared pool is the buffer less every reserve, used or not, so the
+  shared pool never takes a reserved cell. A queue below its reserve is admitted whatever the
+  shared pool holds. After reset every queue has ``ALPHA`` = 0 (off), ``RESERVE`` = 0 and every
+  port no limit: every frame is admitted while descriptors last.
+* **Outcomes.** A unicast frame dropped here goes to the walk queue and is counted on
+  ``o_evt_drop_core`` and ``o_evt_qdrop`` (its queue). A dropped copy only answers the
+  replicator (``o_mc_res``: ``drop``, reason, queue): the replicator counts it
+  (``mc_qdrop``, ``mc_drop``), and its cells stay with the frame's other copies. An enqueued
+  copy answers ``enq``. A copy request with ``none`` asks for no decision (no enqueue, no
+  drop): it only ends the frame.
+* **Frame end of a multicast frame.** The stage counts the copies it enqueued for the frame
+  in progress (the replicator's requests come frame by frame); at the request with ``last``
+  it posts the frame's final (head, cells, copies enqueued) to the final FIFO
+  (``BM_FIN_D`` = 8 entries) of the reference count. A copy request is taken only while the
+  final FIFO has room for the finals in flight.
+* **Configuration** by ``TBL_BM_QADM`` (per queue) and ``TBL_BM_PADM`` (per port), state by
+  ``TBL_BM_ADM`` (`Tables`_).
+
+Multicast references
+--------------------
+
+A multicast frame is written once, like every frame. Its copies share its cells; a reference
+count held with its head cell, in the reference RAM (one entry per cell, indexed by the head
+cell's pointer, two RAMs by bank), says when the cells go back.
+
+* **Entry.** ``{final, count, ncells}``: ``final`` = the number of copies has been added;
+  ``count``, signed, ``ref_w(CFG)`` + 1 bits (``ref_w`` = bits of ``REP_ENTRIES`` + 2, the
+  largest number of copies: Edge-switch 13, Lab-min 6); ``ncells`` of the frame, ``fcell_w(CFG)``
+  bits (written with the final). Every entry is
+  ``{0, 0, -}`` after the init sweep and after each release.
+* **Dereference.** The editor's last read of a copy carries ``deref`` = 1 and ``head`` = the
+  frame's head cell: count - 1.
+* **Final.** The enqueue stage's final for the frame: count + copies enqueued, ``final`` = 1.
+* **Release.** When an update leaves ``final`` = 1 and ``count`` = 0, the entry returns to
+  ``{0, 0}`` and the frame (head, ncells) is pushed into the release queue: the walker returns
+  its cells (the frame's cell chain through the link RAM, in idle link-RAM slots, see
+  "Freeing" under `Function`_).
+* **Why the count is right.** Copies are enqueued as admission decides them, one by one, and a
+  copy may be read to its end, and dereferenced, before the enqueue stage has decided the
+  frame's other copies. Dereferences that come before the final take the count below zero;
+  the final adds the number of copies actually enqueued, each of which dereferences exactly
+  once; so the count reaches zero with ``final`` set exactly once, at the last of the frame's
+  dereferences or at the final, whichever comes last. A frame whose copies were all dropped or
+  excluded posts a final of 0 and is released at once. Asserted: a dereference never finds
+  ``final`` = 1 with count <= 0 (more dereferences than copies), a final never finds
+  ``final`` = 1 (two finals), the count stays within +-(largest number of copies), and
+  (simulation only) a shadow live bit per head cell: set at the hand-over to the replicator,
+  cleared at the release; no dereference or final of a head that is not live, no hand-over of
+  a live head.
+* **Pipeline.** One update per cycle, a read-modify-write on the reference RAM: read in cycle
+  t, add and compare in t+1 with the entry written back in t+1, forwarded to an update of the
+  same head in t+1; a release pushes the release queue in t+2. A dereference (a cell read
+  request) always has the update slot of its cycle; a final takes a cycle without a cell read
+  request carrying ``deref``. A final that waited ``BM_W_WAIT`` = 16 cycles raises the read
+  hold and goes in the cycle without a read that the hold makes (`Wait bounds`_).
+* **Release reserve.** A release cannot wait (it comes from a cell read). The release queue
+  (``bm_rel_d(CFG)`` frames: Edge-switch 1,024, Lab-min 64) therefore keeps one entry for every
+  frame handed to the replicator and not yet released (a *live* multicast frame): the join
+  hands over a multicast frame only while live frames plus release-queue entries are below
+  ``bm_rel_d(CFG)``. With more live multicast frames than that, the next multicast frame (and
+  the frames behind it) waits at the join.
+* **Unicast frames** keep freeing their cells as they are read (``free``); a copy (``mcast``
+  = 1) never sets ``free``.
+
+Aborted frames
+--------------
+
+References are taken at the hand-over to the replicator, which comes after the join's
+end-of-frame checks. A frame with a MAC error or truncation mark on its last word, or with
+``ACT_DROP``, or exhausted in its middle (a cell was needed and no bank had one; the rest of
+the frame is taken without a write), is dropped at the join whatever its action: its cells
+(those written) go to the walk queue, it is counted once on ``o_evt_drop_core`` with its
+reason (``DROP_OVERSIZE``, ``DROP_MAC_ERROR``, the descriptor's, ``DROP_BUF_EXHAUSTED``), no
+reference count entry of it is ever touched and no copy of it exists. This holds for a
+multicast frame (group, mirror, copy to CPU) exactly as for a unicast one: a tuser error on the
+last beat of a multicast frame, after all its cells were allocated, releases every cell and
+leaves no copy; so does exhaustion in the middle of a multicast frame.
 
 Interfaces
 ----------
@@ -131,15 +248,37 @@ Interfaces
    * - ``o_enq``
      - out
      - ``enq_req_t``
-     - enqueue to QM, at most one per cycle, no ready
+     - enqueue to QM (unicast frames and copies), at most one per cycle, no ready
    * - ``i_pd_free``
      - in
      - ``pd_cnt_t``
      - QM's free packet descriptors
+   * - ``i_q_cells``, ``i_port_cells``
+     - in
+     - ``cell_cnt_t [total_queues]``, ``cell_cnt_t [all_ports]``
+     - QM's cells per global queue and per port (enqueued, not yet dequeued), for admission
+   * - ``o_buf_used``
+     - out
+     - ``cell_cnt_t``
+     - used cells of the buffer (``CFG.NCELLS`` less both free counts), a register (to OBS)
+   * - ``o_mc_frm``, ``i_mc_frm_rdy``
+     - out / in
+     - ``mc_frame_t``, 1
+     - multicast frame to the replicator, valid/ready (`Multicast references`_)
+   * - ``i_mc_copy``, ``o_mc_copy_rdy``
+     - in / out
+     - ``mc_copy_req_t``, 1
+     - copy request from the replicator, valid/ready; ``o_mc_copy_rdy`` is combinational
+       (round robin with the join's unicast request, room in the final FIFO)
+   * - ``o_mc_res``
+     - out
+     - ``mc_copy_res_t``
+     - result of each copy request, ``BM_MC_RES_LAT`` = 3 cycles after it was taken
    * - ``i_rd_req``
      - in
      - ``cell_rd_req_t``
-     - cell read from the editor, at most one per cycle, no ready
+     - cell read from the editor, at most one per cycle, no ready; ``deref`` with ``head``
+       on the last read of a multicast copy
    * - ``o_rd_rsp``, ``o_rd_data``
      - out
      - ``cell_rd_rsp_t``, ``[CORE_W]``
@@ -154,8 +293,8 @@ Interfaces
    * - ``i_ta_req``, ``o_ta_rsp``
      - in / out
      - ``ta_req_t``, ``ta_rsp_t``
-     - table access (``TBL_BM_CELL``, ``TBL_BM_LINK``, ``TBL_BM_STATUS``); ``o_ta_rsp`` is
-       all zero between responses
+     - table access (``TBL_BM_CELL``, ``TBL_BM_LINK``, ``TBL_BM_STATUS``, ``TBL_BM_QADM``,
+       ``TBL_BM_PADM``, ``TBL_BM_ADM``); ``o_ta_rsp`` is all zero between responses
    * - ``o_evt_qdrop``, ``o_evt_drop_core``
      - out
      - ``cnt_evt_t``
@@ -186,20 +325,30 @@ designer's debug bench printed the two enqueue figures (see `Verification status
      - latency
    * - cell read request (``i_rd_req.vld``) to ``o_rd_rsp.vld`` / ``o_rd_data``
      - **3** (``BM_RD_LAT``), every request, asserted (``a_fixed_latency``)
-   * - last word taken (``i_vld & o_rdy``) to ``o_enq.vld``, descriptor already there
-     - **3**; **4** when the last word needs a flush cycle; longer while a write is held back
-       by a read (below; each word at most ``BM_W_WAIT`` + ``BM_HOLD_GAP`` + 2 = 50 cycles,
-       see `Read hold`_)
+   * - last word taken (``i_vld & o_rdy``) to ``o_enq.vld``, descriptor already there,
+       enqueue stage free
+     - **5**; **6** when the last word needs a flush cycle; longer while a write is held back
+       by a read (each word at most ``BM_CLAIM_MAX`` = 96 cycles, see `Wait bounds`_)
    * - descriptor (``i_desc_vld``) to ``o_enq.vld``, frame already written
-     - **2**
-   * - admission to ``o_res_credit`` and to the drop event
-     - **1** (registered, with ``o_enq``)
+     - **4** (join in the cycle the descriptor shows at the FIFO head, stage 1, stage 2, the
+       output register)
+   * - join to ``o_res_credit`` and to a join drop event
+     - **1** (registered)
+   * - join of a multicast frame to ``o_mc_frm.vld``
+     - **0** (``o_mc_frm`` is combinational on the FIFO heads; the join pops when
+       ``i_mc_frm_rdy``)
+   * - copy request taken to ``o_enq.vld`` and ``o_mc_res``
+     - **3**
+   * - dereference (cell read with ``deref``) to the release-queue push; final to it
+     - **2**; **2** from the cycle the final takes the update slot
    * - ``o_res_credit`` to the parser's next result using it
      - the parser's
    * - reset release to ``o_init_done``
      - cells_per_bank + 1 (Edge-switch 8,193; Lab-min 129)
    * - table access request (``i_ta_req.vld``) to ``o_ta_rsp.vld``
-     - **3** in an idle slot at once; at most **19** (``BM_TA_WAIT`` + 3) when the claim
+     - ``TBL_BM_QADM``, ``TBL_BM_PADM``, ``TBL_BM_ADM``, ``TBL_BM_STATUS``: **3**.
+       ``TBL_BM_CELL``, ``TBL_BM_LINK``: **3** in an idle slot at once; at most **19**
+       (``BM_TA_WAIT`` + 3) when the claim
        finds its slot; **22** (cell) or **21** (link read) when it needs the read hold; at
        most **53** when the hold must wait for the gap after an earlier one (`Read hold`_)
    * - hold request (a claiming access that a read keeps from its slot) to ``o_rd_hold``
@@ -210,8 +359,10 @@ designer's debug bench printed the two enqueue figures (see `Verification status
 
 Idle-latency budget: "join, cell write and admission 3". For a short frame the descriptor
 comes after the frame's words (the lookups take longer than the parser's word path), and the
-descriptor-to-enqueue figure, 2, applies; for a long frame the last word comes last, 3 (4 with
-a flush). "Descriptor and first cell read 4": BM's share is ``BM_RD_LAT`` = 3.
+descriptor-to-enqueue figure, 4, applies; for a long frame the last word comes last, 5 (6 with
+a flush): two cycles more than the budget, for the admission stages; the whole path is measured
+against its 40 cycles by the top-level run ``idle_latency``. "Descriptor and first cell
+read 4": BM's share is ``BM_RD_LAT`` = 3.
 
 Write path, per word: input slice (registered ``o_rdy``), aligner (funnel: a 2-to-1 select and
 an NL-to-1 lane select), writer and bank arbiter (combinational on the slice output and the
@@ -275,7 +426,19 @@ Edge-switch figures first, Lab-min in brackets. "Access rate" is per core cycle 
    * - walk queue
      - ``$bits(bm_walk_t)`` x 16
      - one read, one write
-     - one push, one pop
+     - one push (join drop or enqueue-stage drop), one pop
+   * - reference RAM, 2 (one per bank)
+     - (1 + ``ref_w(CFG)`` + 1 + ``fcell_w(CFG)``) x cells per bank: 23 x 8,192 (14 x 128)
+     - one read, one write
+     - one read-modify-write per cycle (dereference, else final); sweep at init
+   * - release queue
+     - ``$bits(bm_walk_t)`` x ``bm_rel_d(CFG)``: 28 x 1,024 (28 x 64)
+     - one read, one write
+     - one push (release), one pop (walker)
+   * - final FIFO
+     - ``$bits(bm_fin_t)`` x 8
+     - flops
+     - one push (enqueue stage), one pop (reference update)
 
 The RAM wrappers keep arrays of 4,096 bits and less in flops (the FIFOs on Lab-min, the walk
 queue). Each FIFO (``ita_ram_fifo``) keeps two entries in an output buffer and reads its RAM
@@ -326,33 +489,59 @@ read arbitration grants nothing in the cycle the hold is high, so no read reques
 the next one (:doc:`ped`, "Function", read hold).
 
 * **Requests.** A ``TBL_BM_CELL`` access that waited ``BM_TA_WAIT`` = 16 cycles and whose
-  bank the queued read takes (the only thing it does not go before); a ``TBL_BM_LINK`` read
-  that waited 16 cycles beside a cell read request (the request has the link RAM read port
-  in its own cycle, always); a cell write held back ``BM_W_WAIT`` = 16 cycles in a row (its
-  only bank taken by the queued read). A link write needs no hold: it stalls the writer.
-* **Timing.** A request in cycle c raises ``o_rd_hold`` in c+1 (a register). Cycle c+2 has
-  no read request (the editor's part): the queued read (a request of c+1) goes, a claiming link read takes the
-  link RAM read port. Cycle c+3 has an empty read queue: a claiming cell access takes its
-  bank before the new read (which is queued, so the read latency stays 3), else the held
-  write does (it goes before a new read, as every write held in the previous cycle). The
-  outcomes are asserted in ``ita_bm_hold``.
+  bank the queued read takes; a ``TBL_BM_LINK`` read that waited 16 cycles beside a cell read
+  request; a cell write held back ``BM_W_WAIT`` = 16 cycles in a row; a walker step (a link
+  read or a push) that waited 16 cycles; a final of the reference count that waited 16 cycles
+  for a cycle without a dereference. A link write needs no hold: it stalls the writer.
+* **Timing.** A request in cycle c raises ``o_rd_hold`` in c+1 (a register). Cycle c+2 has no
+  read request (the editor's part): the queued read (a request of c+1) goes; the link RAM read
+  port is free: a claiming link table read or the walker's link read takes it; the reference
+  RAM has no dereference: a waiting final takes it. Cycle c+3 has an empty read queue and no
+  read free (no request in c+2): a claiming cell access or else the held write takes its bank
+  before the new read (which is queued, so the read latency stays 3), and the walker's push
+  port is free. The outcomes are asserted in ``ita_bm_hold``.
+* **Sharing a hold.** One hold serves every waiting requester that needs a different slot.
+  Two pairs can need the same one: the link table read and the walker's link read (c+2), the
+  cell table access and the held write when they need the same bank (c+3). For each pair a
+  turn flag decides: the table access goes first unless it went first at the previous such
+  conflict, so the other side waits at most one more hold.
 * **Spacing.** From one hold to the next at least ``BM_HOLD_GAP`` = 32 cycles (a gap
   counter; a request waits while it runs). The editor therefore loses at most one read
   cycle in any 32; its rate rule counts that loss (:doc:`ped`, "Rate rule: no underrun").
-* **Bounds.** A table access requested in cycle r: served in an idle slot, or claims in
-  r+17; with the hold its cell access is served in r+20 (link read r+19), its response two
-  cycles later (22, 21 cycles). Where an earlier hold came within the 31 cycles before, the hold waits for the gap, at most 31 cycles: response at most 53 cycles after
-  the request. These figures assume the editor honours the hold. A held cell write goes at most ``BM_W_WAIT`` + 3 = 19 cycles after its first
-  held cycle when the gap is free, ``BM_W_WAIT`` + ``BM_HOLD_GAP`` + 2 = 50 at most otherwise;
-  the cell access has the freed cycle first, so a claiming table access of the same bank in
-  that cycle sends the write to the next hold (one table access at a time is open, and it
-  claims once).
 * **A hold not honoured.** The buffer manager does not depend on the hold for its own
   correctness: a read request in the cycle after a hold is served at the fixed latency like
   any other, the access goes on waiting and raises the hold again once the gap has run.
 * **Cost.** One lost read cycle per hold. A hold whose access was served in the meantime
-  (the reads paused by themselves) is not taken back. An idle switch raises none: the link
-  read, the queued read and the held write all need cell reads.
+  (the reads paused by themselves) is not taken back. An idle switch raises none.
+
+Wait bounds
+-----------
+
+Every wait behind the cell reads has a fixed bound under any read pattern, provided the
+editor honours the read hold; each is asserted (a wait counter per requester, checked against
+the bound, ``ita_bm_hold``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - waiting
+     - served at most ... cycles after it started waiting
+   * - cell write held back by the bank rule
+     - ``BM_CLAIM_MAX`` = 96: 16 (claim time) + 31 (gap of an earlier hold) + 3 (slot) + 32
+       + 3 (one more hold when a table access had the slot) = 85
+   * - walker step (link read, push)
+     - ``BM_CLAIM_MAX`` = 96, per step
+   * - final of a reference count
+     - ``BM_CLAIM_MAX`` = 96
+   * - table access (``TBL_BM_CELL``, ``TBL_BM_LINK``), request to response
+     - 22 (cell) or 21 (link read) when the hold is free; at most 53 when it waits for the gap
+       after an earlier hold; at most ``BM_CLAIM_MAX`` + 2 when it lost its slot to the other
+       side of a pair at the previous conflict
+
+So the join never waits unboundedly behind a stream of cell reads: a walk queue or release
+queue entry is freed, and each word is written, within a bounded time. These bounds are
+per step; under an unbroken stream of cell reads of one bank the walker returns one cell per
+hold (one in 32 cycles), which is the price of the fixed read latency.
 
 Tables
 ------
@@ -388,7 +577,26 @@ answers ``err`` = 1. A new request replaces a pending one.
      - read
      - ``bm_ta_status_t``: bits 15:0 free cells of bank 0, 31:16 of bank 1, 47:32 frames
        waiting for their descriptor, 63:48 descriptors waiting for their frame, 79:64 dropped
-       frames waiting for their cells to be freed, bit 80 init done
+       frames waiting for their cells to be freed (walk queue, release queue and the walker's
+       frame), bit 80 init done
+   * - ``TBL_BM_QADM`` (0x53)
+     - global queue id
+     - read, write
+     - ``bm_ta_qadm_t``: bits 3:0 ``ALPHA`` (0 off; 1 to 10: alpha = 2^(ALPHA - 7), i.e.
+       1/64, 1/32, 1/16, 1/8, 1/4, 1/2, 1, 2, 4, 8; 11 to 15 closed: reserve only), bits
+       18:4 ``RESERVE`` (cells). Reset 0. Served at once; a write updates ``RESERVE_SUM`` in
+       the next cycle and is used by decisions from the second cycle after it
+   * - ``TBL_BM_PADM`` (0x54)
+     - port, 0 to ``CFG.NPORTS`` (the CPU port last)
+     - read, write
+     - ``bm_ta_padm_t``: bits 14:0 ``PLIM`` (cells of all the port's queues together), bit 15
+       ``PLIM_EN``. Reset 0 (no limit). Served at once
+   * - ``TBL_BM_ADM`` (0x55)
+     - 0
+     - read
+     - ``bm_ta_adm_t``: bits 15:0 free cells (both banks), 31:16 ``RESERVE_SUM`` (saturates
+       at 65,535), 47:32 shared free cells ``S``, 63:48 live multicast frames, 79:64
+       release-queue entries, 95:80 finals waiting in the final FIFO. Served at once
 
 Writes to cells and link entries while traffic runs change the buffer under the datapath; they
 are meant for bring-up and tests on an idle switch.
@@ -409,8 +617,10 @@ read is queued; descriptor FIFO never overflows; no descriptor, cell read or enq
 init sweep; free counts within the bank size; FIFO push into a full FIFO, pop of an empty head,
 count against the entries held; the aligner's framing (no word outside a frame, no start inside
 a frame, start lane in range, frame length between 60 bytes and the configuration's largest
-frame); the writer's grants; the join (source port, length); no ``ACT_GROUP``; a drop
-descriptor carries a reason; destination in range; an enqueue has cells and a free
+frame); the writer's grants; the join (source port, length); a drop
+descriptor carries a reason; the enqueue stage's round robin grants one request per cycle
+and only a waiting one; the reference count (`Multicast references`_); the release reserve
+(release queue never overflows); the wait bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free
 descriptor; one link writer and one push source per bank per cycle; the editor's event held
 while busy; the table-access response two cycles after service; the outcome of a read hold
 that the editor honoured (no read request in the cycle after it): a claiming link read
@@ -426,25 +636,62 @@ read of a free cell); a count of the cycles since the last hold, apart from the 
 Known limitations
 -----------------
 
-* The walker uses the link RAM read port only in cycles without a cell read request and
-  without a table link read. Under a long unbroken stream of cell reads (possible on Lab-min,
-  whose egress can exceed its core bandwidth), dropped multi-cell frames wait in the walk
-  queue; when the walk queue is full the admission, and then the input, wait. The walker does
-  not raise the read hold (it would cost the editor one read per cell of a dropped frame);
-  the wait ends with the stream of reads.
+* Under an unbroken stream of cell reads of one bank (possible on Lab-min, whose egress can
+  exceed its core bandwidth) the walker returns one cell per read hold, one in 32 cycles; the
+  wait of each step is bounded (`Wait bounds`_), the throughput is not that of an idle link
+  RAM.
 * A table access, a claim of which needs the read hold within 31 cycles of an earlier hold,
   waits for the gap: up to 53 cycles from request to response instead of 22.
 * The cell write rate is one cell per cycle. Frames just over a multiple of 64 bytes need
   almost twice the cells per byte; at line rate on every port such a mix exceeds one cell
   write per cycle, and the input back-pressures the ingress. This is the specification's
   buffer bandwidth.
-* Admission thresholds, multicast reference counts and copies (mirror, copy to CPU) are not
-  in this release.
+* The admission decision uses the free-cell count of two cycles before and QM's counts of
+  the dequeues up to the cycle before; cells written in those cycles by frames still being
+  written are not in it (write first, admit at the end).
+* More live multicast frames than the release reserve (Edge-switch 1,024, Lab-min 64) make
+  the join wait: a port that holds many copies (paused, or slow) can hold up the input.
+* No table access reads the reference RAM.
 
 Verification status
 -------------------
 
-The read hold (this revision):
+Multicast references, the enqueue stage with admission, the wait bounds (this revision), run
+by the designer:
+
+* Lint: ``verilator --lint-only -Wall`` on ``ita_esw_lab`` and ``ita_esw_edge`` and on
+  ``ita_bm``, ``ita_qm``, ``ita_mcr`` alone; ``slang`` on both tops; Verible's format check of
+  this unit's files: clean. ``make elab``: see the report of this revision.
+* ``make test TB=top CFG=lab``: the eight bridged runs (``model_parse``, ``random_unicast``,
+  ``reset_traffic``, ``buffer_exhaust``, ``idle_latency``, ``table_writes``, ``interrupts``,
+  ``reset_domains``) passed; ``random_unicast`` floods unknown unicast and mirrors, so it runs
+  the replicator, the reference counts and the release through the walker. With the run list
+  other engineers registered later (16 runs): ``driver``, ``routed``, ``edits``,
+  ``learning``, ``counters``, ``shaper`` passed as well; ``route_change`` failed one check of
+  the bench (its untimed drops, 978 ``DROP_ING_OVERFLOW`` and 4,169 ``DROP_BUF_EXHAUSTED``,
+  against 4,169 frames it counted lost), with all 256 cells free at quiescence;
+  ``mc_random`` stopped on the queue manager's cell-count assertion, since changed (a queue
+  may hold more cells than the buffer when two copies of a frame are in it, queue manager
+  chapter).
+* ``mc_random`` after that change, Lab-min, started by hand: seed 43 with 1,500 frames passed
+  (every counter equal to the model's, all cells free at quiescence); seed 53 with 1,500
+  frames (the registered run) failed in the bench's scoreboard on frames with two copies in
+  one queue (a replication-list entry for the CPU port and the copy to the CPU port, both
+  queue 0): the switch sends them in the replicator chapter's order (list entry first), the
+  scoreboard expected the CPU copy first; every counter equal to the model's, all cells free
+  at quiescence. An earlier revision (before the unicast copy's trap reason was set apart
+  from ``TRAP_COPY``) passed seed 41 with 800 frames.
+* Edge-switch: the top-level runs with traffic stop on assertions of the editor's read
+  contexts (``ita_ped_rdctx``: ``a_last_read_count``, ``a_last_cell_count``,
+  ``a_tail_no_read``), and every run on an assertion of the prefix engine's level RAM at
+  reset; ``buffer_exhaust`` met its own checks apart from the latter. The Edge figures of
+  line rate and of the multicast target are therefore not measured by a passing run in this
+  revision.
+* Not run: a unit bench of the references, the enqueue stage or the wait bounds (none exists;
+  the bound assertions ran in the top-level runs above only, where the read hold comes from
+  held writes and table accesses); coverage; formal proofs.
+
+The read hold (earlier revision):
 
 * Lint: ``verilator --lint-only -Wall`` and ``slang`` on both tops, and Verilator on
   ``ita_bm`` alone: clean; ``verible-verilog-format --verify`` on this unit's files: clean.

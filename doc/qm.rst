@@ -48,15 +48,28 @@ Function
 
 * **Queue status.** ``o_q_pkts[q]`` (``pd_cnt_t``) is the number of packets enqueued and not
   yet dequeue-requested, a register updated the cycle after each enqueue and each dequeue
-  request: in cycle t it counts every request up to cycle t-1. The cell count per queue is
-  kept (table access) but not exported; it becomes the occupancy input of the admission
-  thresholds.
+  request: in cycle t it counts every request up to cycle t-1.
+* **Occupancy**. ``o_q_cells[q]`` (``cell_cnt_t``, ``CELL_W`` + 1 bits)
+  is the number of cells of the packets in queue q: a register, the cells of an enqueue added in
+  the cycle after it, the cells of a dequeued packet subtracted in the cycle after its descriptor
+  is read (two cycles after the request). ``o_port_cells[p]`` is the same sum over all queues of
+  port p (CPU port last). A copy of a multicast frame counts the frame's cells in its own queue,
+  so the sums over queues, and even one queue's count (two copies of a frame in one queue: a list
+  entry, the mirror copy and the CPU copy can name the same queue), can exceed the buffer; a count
+  that would wrap its ``CELL_W`` + 1 bits is asserted against. They are the occupancy inputs of
+  the buffer manager's admission and the observability unit's watermarks (top-level net
+  ``q_cells``).
 * **Events.** ``o_evt_enq`` one cycle after each enqueue, ``o_evt_deq`` with each dequeue
   response; ``idx`` = global queue id, ``bytes`` = frame length.
 * **Protocol.** A dequeue request is only legal for a queue with a packet not yet requested
   (``o_q_pkts`` not zero, or the enqueue of the same cycle into it); a request for an empty
   queue is asserted never to happen. An enqueue is only legal with a free descriptor (the
-  buffer manager counts against ``o_pd_free``); asserted.
+  buffer manager counts against ``o_pd_free``); asserted. A multicast copy (``mcast`` = 1) is
+  enqueued like any other packet; the queue manager does not look at it.
+* **Dequeue hold**. A ``TBL_QM_PD`` read that waited
+  ``TA_CLAIM_WAIT`` = 16 cycles for a cycle without a dequeue request raises ``o_deq_hold``
+  for one cycle (a register); the scheduler issues no dequeue request in the cycle after it,
+  and the read is served then. At most one hold per access.
 
 Interfaces
 ----------
@@ -97,6 +110,15 @@ Interfaces
      - out
      - ``pd_cnt_t [total_queues]``
      - per global queue id: packets enqueued and not yet dequeue-requested
+   * - ``o_q_cells``, ``o_port_cells``
+     - out
+     - ``cell_cnt_t [total_queues]``, ``cell_cnt_t [all_ports]``
+     - cells per global queue and per port (Occupancy above), registers
+   * - ``o_deq_hold``
+     - out
+     - 1
+     - one-cycle pulse: no dequeue request in the next cycle, please (a table read claims the
+       descriptor RAM's read port)
    * - ``o_evt_enq``, ``o_evt_deq``
      - out
      - ``cnt_evt_t``
@@ -213,8 +235,9 @@ structs in ``ita_qm_pkg``, bit 0 first; response two cycles after the access is 
      - ``qm_ta_pd_t``: bits 13:0 next descriptor (not meaningful for a tail), 27:14 first
        cell, 41:28 cells, 55:42 length, bit 56 multicast, 60:57 ingress port, 92:61 ingress
        timestamp, 124:93 enqueue timestamp. The editor's fields of the descriptor are not
-       shown. Served in a cycle without a dequeue request (the dequeue has no ready, so the
-       access cannot claim a slot; at line rate at most 62.5% of the cycles carry a dequeue).
+       shown. Served in a cycle without a dequeue request; after 16 cycles it raises
+       ``o_deq_hold`` and is served in the cycle after the hold (response at most 20 cycles
+       after the request while the scheduler honours the hold).
 
 Init sweep
 ----------
@@ -228,8 +251,8 @@ Assertions
 
 Fixed dequeue latency; no dequeue of an empty queue; enqueue and dequeue ports and queues in
 range; no enqueue or dequeue before the init sweep; an enqueue has a free descriptor, has
-cells and is unicast; free count within the pool; per queue packets within the pool and cells
-within the buffer, and an empty queue holds no cells; the free-list FIFO's own assertions;
+cells; free count within the pool; per queue packets within the pool and cell counts
+that do not wrap, and an empty queue holds no cells; the free-list FIFO's own assertions;
 table response two cycles after service. Simulation only (a shadow allocated bit per
 descriptor, under ``ifndef SYNTHESIS``): no descriptor allocated twice, none freed twice, no
 dequeue of a free descriptor.
@@ -237,12 +260,21 @@ dequeue of a free descriptor.
 Known limitations
 -----------------
 
-* ``TBL_QM_PD`` waits for a cycle without a dequeue request; a dequeue on every cycle for
-  longer than CTL's timeout makes the access time out.
-* The per-queue cell count is not exported yet (no admission thresholds in this release).
+* A queue's cell count (``CELL_W`` + 1 bits) wraps past 32,767 cells; on Edge-switch
+  (16,384 cells) that takes more than two copies of each buffered frame in one queue, which
+  only a replication list naming one port several times, together with the mirror and CPU
+  copies to that queue, can make. Asserted, not prevented.
+* ``TBL_QM_PD`` depends on the scheduler honouring ``o_deq_hold``; a scheduler that dequeues
+  in every cycle regardless keeps the access waiting (it is served in the first cycle without
+  a dequeue, or times out in CTL).
 
 Verification status
 -------------------
+
+This revision (occupancy outputs, dequeue hold, multicast copies enqueued): lint (Verilator
+``-Wall``, slang) and Verible's format check, and the top-level runs listed in the buffer
+manager's chapter, in which the queue manager takes every enqueue. The dequeue hold is not
+taken by the scheduler yet and no run exercises it. The earlier revisions:
 
 Run by the designer with the buffer manager's debug bench (see the buffer manager's chapter):
 lint clean (Verilator ``-Wall``, slang) and the Yosys structural check clean on ``ita_qm`` in

@@ -4,6 +4,9 @@ ita_bm_write.sv
 ita_bm_arb.sv
 ita_bm_rd.sv
 ita_bm_admit.sv
+ita_bm_enq.sv
+ita_bm_adm_cfg.sv
+ita_bm_ref.sv
 ita_bm_walk.sv
 ita_bm_ta.sv
 ita_bm_hold.sv

@@ -2,21 +2,19 @@
 //
 // Function: joins the parser's words with the resolver's descriptors, realigns each frame to
 // its first cell and writes its cells as the words arrive into two one-port banks with a free
-// list each; admits the frame at its end (enqueue to QM) or drops it (cells returned by the
-// walker, reason counted). Serves the editor's cell reads, freeing unicast cells as they are
-// read, and the table accesses TBL_BM_CELL, TBL_BM_LINK, TBL_BM_STATUS. The link RAM (cell ->
-// next cell) lives here.
-// Latency: cell read request to o_rd_rsp/o_rd_data BM_RD_LAT = 3 cycles. Last word taken
-// (i_vld & o_rdy) to o_enq.vld 3 cycles when its descriptor is there (4 with a flush word, more
-// while a write is held back); descriptor (i_desc_vld) to o_enq.vld 2 cycles when its frame
-// is written. o_res_credit one cycle after the descriptor leaves the FIFO. Init sweep:
-// cells_per_bank + 1 cycles after reset to o_init_done.
-// Handshakes: i_vld/o_rdy (registered ready, two-entry input slice); i_desc_vld without
-// ready, at most DESC_CREDITS outstanding (o_res_credit returns one); i_rd_req one per cycle
-// without ready; o_enq without ready (QM takes one per cycle); i_evt_drop_ped held by PED
-// while o_evt_drop_ped_busy. o_rd_hold (a one-cycle pulse, at least BM_HOLD_GAP cycles apart)
-// asks the editor for a cycle without a read: no i_rd_req.vld in the cycle after it (the
-// editor asserts it; a read that comes anyway is served, and the claim waits as without it).
+// list each; at its end the frame is dropped (cells returned by the walker, reason counted),
+// handed to the replicator (multicast) or enqueued through the enqueue stage, which decides
+// admission for unicast frames and copies alike. Serves the editor's cell reads, freeing
+// unicast cells as read and counting multicast references down (release at zero), and the
+// table accesses TBL_BM_CELL, _LINK, _STATUS, _QADM, _PADM, _ADM.
+// Latency: cell read request to o_rd_rsp/o_rd_data BM_RD_LAT = 3 cycles. Descriptor to o_enq
+// 4 cycles when its frame is written; a copy request to o_enq and o_mc_res BM_MC_RES_LAT = 3.
+// Init sweep: cells_per_bank + 1 cycles after reset to o_init_done.
+// Handshakes: i_vld/o_rdy (registered ready); i_desc_vld without ready, at most DESC_CREDITS
+// outstanding (o_res_credit returns one); i_rd_req one per cycle without ready; o_enq without
+// ready; o_mc_frm/i_mc_frm_rdy and i_mc_copy/o_mc_copy_rdy valid/ready; i_evt_drop_ped held
+// by PED while o_evt_drop_ped_busy. o_rd_hold (one-cycle pulse, at least BM_HOLD_GAP cycles
+// apart) asks the editor for a cycle without a read.
 module ita_bm
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -24,38 +22,48 @@ module ita_bm
 #(
     parameter cfg_t CFG = CFG_EDGE
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // Words from the parser (core bus)
-    input  logic                          i_vld,
-    output logic                          o_rdy,
-    input  logic         [CFG.CORE_W-1:0] i_data,
-    input  core_ctl_t                     i_ctl,
+    input  logic                                 i_vld,
+    output logic                                 o_rdy,
+    input  logic         [       CFG.CORE_W-1:0] i_data,
+    input  core_ctl_t                            i_ctl,
     // Descriptors from the resolver, credits to the parser
-    input  logic                          i_desc_vld,
-    input  pkt_desc_t                     i_desc,
-    output logic                          o_res_credit,
-    // Queue manager
-    output enq_req_t                      o_enq,
-    input  pd_cnt_t                       i_pd_free,
+    input  logic                                 i_desc_vld,
+    input  pkt_desc_t                            i_desc,
+    output logic                                 o_res_credit,
+    // Queue manager: enqueue, free descriptors, occupancy
+    output enq_req_t                             o_enq,
+    input  pd_cnt_t                              i_pd_free,
+    input  cell_cnt_t    [total_queues(CFG)-1:0] i_q_cells,
+    input  cell_cnt_t    [   all_ports(CFG)-1:0] i_port_cells,
+    // Used cells of the buffer (watermarks)
+    output cell_cnt_t                            o_buf_used,
+    // Multicast replicator: frames, copy requests, results
+    output mc_frame_t                            o_mc_frm,
+    input  logic                                 i_mc_frm_rdy,
+    input  mc_copy_req_t                         i_mc_copy,
+    output logic                                 o_mc_copy_rdy,
+    output mc_copy_res_t                         o_mc_res,
     // Cell reads from the editor
-    input  cell_rd_req_t                  i_rd_req,
-    output cell_rd_rsp_t                  o_rd_rsp,
-    output logic         [CFG.CORE_W-1:0] o_rd_data,
-    output logic                          o_rd_hold,
+    input  cell_rd_req_t                         i_rd_req,
+    output cell_rd_rsp_t                         o_rd_rsp,
+    output logic         [       CFG.CORE_W-1:0] o_rd_data,
+    output logic                                 o_rd_hold,
     // Table access
-    input  ta_req_t                       i_ta_req,
-    output ta_rsp_t                       o_ta_rsp,
+    input  ta_req_t                              i_ta_req,
+    output ta_rsp_t                              o_ta_rsp,
     // Events: queue drops, pipeline drops (merged with the editor's)
-    output cnt_evt_t                      o_evt_qdrop,
-    output cnt_evt_t                      o_evt_drop_core,
-    input  cnt_evt_t                      i_evt_drop_ped,
-    output logic                          o_evt_drop_ped_busy,
+    output cnt_evt_t                             o_evt_qdrop,
+    output cnt_evt_t                             o_evt_drop_core,
+    input  cnt_evt_t                             i_evt_drop_ped,
+    output logic                                 o_evt_drop_ped_busy,
     // Interrupt event pulses
-    output logic                          o_irq_exhausted,
-    output logic                          o_irq_no_pd,
+    output logic                                 o_irq_exhausted,
+    output logic                                 o_irq_no_pd,
     // Init sweep done
-    output logic                          o_init_done
+    output logic                                 o_init_done
 );
 
   localparam int unsigned WPC = words_per_cell(CFG);
@@ -68,6 +76,10 @@ module ita_bm
   localparam int unsigned CTLW = $bits(core_ctl_t);
   localparam int unsigned DCW = $clog2(DESC_CREDITS);
   localparam int unsigned WQW = $clog2(BM_WALK_D);
+  localparam int unsigned RQD = bm_rel_d(CFG);
+  localparam int unsigned RQW = $clog2(RQD);
+  localparam int unsigned TQ = total_queues(CFG);
+  localparam int unsigned NPA = all_ports(CFG);
 
   if (!cfg_check(CFG) || (WPC * NSUB != 4) || (CPW > CELL_W) || (DB < 4)) begin : g_cfg_error
     $error("ita_bm: configuration not supported");
@@ -76,117 +88,170 @@ module ita_bm
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic                                init_done;
-  logic                                init_done_r;
+  logic                                     init_done;
+  logic                                     init_done_r;
 
   // Input slice
-  logic                                sk_vld;
-  logic                                sk_rdy;
-  logic          [CFG.CORE_W+CTLW-1:0] sk_data;
-  core_ctl_t                           sk_ctl;
-  logic          [     CFG.CORE_W-1:0] sk_word;
+  logic                                     sk_vld;
+  logic                                     sk_rdy;
+  logic          [CFG.CORE_W+CTLW-1:0]      sk_data;
+  core_ctl_t                                sk_ctl;
+  logic          [     CFG.CORE_W-1:0]      sk_word;
 
   // Aligner to writer
-  logic                                cw_vld;
-  logic                                cw_take;
-  logic          [     CFG.CORE_W-1:0] cw_data;
-  logic                                cw_first;
-  logic                                cw_last;
-  bm_finfo_t                           cw_info;
+  logic                                     cw_vld;
+  logic                                     cw_take;
+  logic          [     CFG.CORE_W-1:0]      cw_data;
+  logic                                     cw_first;
+  logic                                     cw_last;
+  bm_finfo_t                                cw_info;
 
   // Free lists
-  logic          [                1:0] fl_head_vld;
-  logic          [            BIW-1:0] fl_head     [2];
-  logic          [                1:0] fl_pop;
-  logic          [                1:0] fl_push;
-  logic          [            BIW-1:0] fl_push_data[2];
-  logic          [              BIW:0] fl_count    [2];
-  logic          [                1:0] fl_done;
-  logic                                no_free;
-  logic                                pref_bank_r;
+  logic          [                1:0]      fl_head_vld;
+  logic          [            BIW-1:0]      fl_head      [2];
+  logic          [                1:0]      fl_pop;
+  logic          [                1:0]      fl_push;
+  logic          [            BIW-1:0]      fl_push_data [2];
+  logic          [              BIW:0]      fl_count     [2];
+  logic          [                1:0]      fl_done;
+  logic                                     no_free;
+  logic                                     pref_bank_r;
 
   // Writer
-  logic                                w_req;
-  logic                                w_new;
-  logic                                w_fix_bank;
-  logic                                w_go;
-  logic                                w_bank;
-  logic          [            BAW-1:0] w_addr;
-  logic                                wl_we;
-  logic          [            CPW-1:0] wl_waddr;
-  logic          [            CPW-1:0] wl_wdata;
+  logic                                     w_req;
+  logic                                     w_new;
+  logic                                     w_fix_bank;
+  logic                                     w_go;
+  logic                                     w_bank;
+  logic          [            BAW-1:0]      w_addr;
+  logic                                     wl_we;
+  logic          [            CPW-1:0]      wl_waddr;
+  logic          [            CPW-1:0]      wl_wdata;
 
   // Reads
-  logic                                n_bank;
-  logic          [            BAW-1:0] n_addr;
-  logic                                n_go;
-  logic                                q_vld;
-  logic                                q_bank;
-  logic          [            BAW-1:0] q_addr;
-  logic          [                1:0] rd_push;
-  logic          [            BIW-1:0] rd_push_idx;
+  logic                                     n_bank;
+  logic          [            BAW-1:0]      n_addr;
+  logic                                     n_go;
+  logic                                     q_vld;
+  logic                                     q_bank;
+  logic          [            BAW-1:0]      q_addr;
+  logic          [                1:0]      rd_push;
+  logic          [            BIW-1:0]      rd_push_idx;
 
   // Banks
-  logic          [                1:0] bk_ce;
-  logic          [                1:0] bk_we;
-  logic          [            BAW-1:0] bk_addr     [2];
-  logic          [     CFG.CORE_W-1:0] bk_wdata    [2];
-  logic          [     CFG.CORE_W-1:0] bk_rdata    [2];
+  logic          [                1:0]      bk_ce;
+  logic          [                1:0]      bk_we;
+  logic          [            BAW-1:0]      bk_addr      [2];
+  logic          [     CFG.CORE_W-1:0]      bk_wdata     [2];
+  logic          [     CFG.CORE_W-1:0]      bk_rdata     [2];
 
   // Link RAM
-  logic                                lk_re;
-  logic          [            CPW-1:0] lk_raddr;
-  logic          [            CPW-1:0] lk_rdata;
-  logic                                lk_we;
-  logic          [            CPW-1:0] lk_waddr;
-  logic          [            CPW-1:0] lk_wdata;
+  logic                                     lk_re;
+  logic          [            CPW-1:0]      lk_raddr;
+  logic          [            CPW-1:0]      lk_rdata;
+  logic                                     lk_we;
+  logic          [            CPW-1:0]      lk_waddr;
+  logic          [            CPW-1:0]      lk_wdata;
 
   // Table access
-  logic                                t_req;
-  logic                                t_bank;
-  logic                                t_urgent;
-  logic                                t_we;
-  logic          [            BAW-1:0] t_addr;
-  logic          [             SW-1:0] t_sub;
-  logic          [   BM_QUARTER_W-1:0] t_wdata;
-  logic                                t_go;
-  logic                                tl_re;
-  logic          [            CPW-1:0] tl_raddr;
-  logic                                tl_we;
-  logic          [            CPW-1:0] tl_waddr;
-  logic          [            CPW-1:0] tl_wdata;
-  logic                                t_stall;
-  logic                                t_hold_cell;
-  logic                                t_hold_link;
-  bm_ta_status_t                       status;
+  logic                                     t_req;
+  logic                                     t_bank;
+  logic                                     t_urgent;
+  logic                                     t_we;
+  logic          [            BAW-1:0]      t_addr;
+  logic          [             SW-1:0]      t_sub;
+  logic          [   BM_QUARTER_W-1:0]      t_wdata;
+  logic                                     t_go;
+  logic                                     tl_re;
+  logic          [            CPW-1:0]      tl_raddr;
+  logic                                     tl_we;
+  logic          [            CPW-1:0]      tl_waddr;
+  logic          [            CPW-1:0]      tl_wdata;
+  logic                                     t_stall;
+  logic                                     t_hold_cell;
+  logic                                     t_hold_link;
+  bm_ta_status_t                            status;
 
   // Frame records, descriptors, walk queue
-  logic                                rec_push;
-  bm_rec_t                             rec_in;
-  logic                                rec_vld;
-  bm_rec_t                             rec_head;
-  logic                                rec_pop;
-  logic          [              DCW:0] rec_count;
-  logic                                desc_vld;
-  pkt_desc_t                           desc_head;
-  logic                                desc_pop;
-  logic          [              DCW:0] desc_count;
-  logic                                wq_push;
-  bm_walk_t                            wq_in;
-  logic                                wq_vld;
-  bm_walk_t                            wq_head;
-  logic                                wq_pop;
-  logic          [              WQW:0] wq_count;
+  logic                                     rec_push;
+  bm_rec_t                                  rec_in;
+  logic                                     rec_vld;
+  bm_rec_t                                  rec_head;
+  logic                                     rec_pop;
+  logic          [              DCW:0]      rec_count;
+  logic                                     desc_vld;
+  pkt_desc_t                                desc_head;
+  logic                                     desc_pop;
+  logic          [              DCW:0]      desc_count;
+  logic                                     wq_push;
+  bm_walk_t                                 wq_in;
+  logic                                     wq_vld;
+  bm_walk_t                                 wq_head;
+  logic                                     wq_pop;
+  logic          [              WQW:0]      wq_count;
+
+  logic                                     wq_room;
+  logic                                     adm_wq_push;
+  bm_walk_t                                 adm_wq;
+  logic                                     enq_wq_push;
+  bm_walk_t                                 enq_wq;
+  logic                                     rq_push;
+  bm_walk_t                                 rq_in;
+  logic                                     rq_vld;
+  bm_walk_t                                 rq_head;
+  logic                                     rq_pop;
+  logic          [              RQW:0]      rq_count;
 
   // Walker
-  logic          [                1:0] wk_push;
-  logic          [            BIW-1:0] wk_push_idx;
-  logic                                wk_re;
-  logic          [            CPW-1:0] wk_raddr;
-  logic                                wk_busy;
+  logic          [                1:0]      wk_push;
+  logic          [            BIW-1:0]      wk_push_idx;
+  logic                                     wk_re;
+  logic          [            CPW-1:0]      wk_raddr;
+  logic                                     wk_busy;
+  logic                                     wk_link_want;
+  logic                                     wk_hold;
+
+  // Join, enqueue stage, admission configuration, reference counts
+  enq_req_t                                 u_req;
+  logic                                     u_take;
+  logic          [                1:0]      u_inflight;
+  logic                                     drop_block;
+  logic                                     rel_room;
+  logic                                     handoff;
+  logic          [ $clog2(BM_FIN_D):0]      fin_count;
+  logic                                     fin_push;
+  bm_fin_t                                  fin;
+  logic                                     ref_hold;
+  logic                                     ref_done;
+  logic          [               15:0]      live;
+  cell_cnt_t                                free_cells_r;
+  cell_cnt_t                                shared_free;
+  logic          [             TQ-1:0][3:0] alpha;
+  cell_cnt_t     [             TQ-1:0]      reserve;
+  logic          [      BM_RSUM_W-1:0]      rsv_sum;
+  cell_cnt_t     [            NPA-1:0]      plim;
+  logic          [            NPA-1:0]      plim_en;
+  bm_ta_adm_t                               adm_state;
+  ta_rsp_t                                  ta_rsp_buf;
+  ta_rsp_t                                  ta_rsp_adm;
+
+  // Read hold slots and turns
+  logic                                     t_link_claim;
+  logic                                     t_urgent_arb;
+  logic                                     t_l_rd_free;
+  logic                                     slot2;
+  logic                                     slot3;
+  logic                                     wk_first;
+  logic                                     w_first;
+  logic                                     w_claim_pend;
+  logic                                     honoured;
 
   // Events
-  cnt_evt_t                            adm_drop;
+  cnt_evt_t                                 adm_drop;
+  cnt_evt_t                                 adm_qdrop;
+  cnt_evt_t                                 enq_drop;
+  cnt_evt_t                                 enq_qdrop;
+  cnt_evt_t                                 bm_drop;
 
   // ---------------------------------------------------------------------------------------
   // Input slice and aligner
@@ -249,19 +314,23 @@ module ita_bm
     );
   end
 
-  assign init_done = &fl_done;
+  assign init_done = &fl_done && ref_done;
   assign no_free   = (fl_count[0] == '0) && (fl_count[1] == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      pref_bank_r <= 1'b0;
+      init_done_r  <= 1'b0;
+      pref_bank_r  <= 1'b0;
+      free_cells_r <= '0;
     end else begin
-      init_done_r <= init_done;
-      pref_bank_r <= (fl_count[1] > fl_count[0]);
+      init_done_r  <= init_done;
+      pref_bank_r  <= (fl_count[1] > fl_count[0]);
+      free_cells_r <= cell_cnt_t'(fl_count[0]) + cell_cnt_t'(fl_count[1]);
     end
   end
   assign o_init_done = init_done_r;
+  // Used cells: the free count is that of the previous cycle (watermarks only).
+  assign o_buf_used  = cell_cnt_t'(CFG.NCELLS) - free_cells_r;
 
   // ---------------------------------------------------------------------------------------
   // Writer and bank arbiter
@@ -309,7 +378,7 @@ module ita_bm
       .i_pref_bank  (pref_bank_r),
       .i_t_req      (t_req),
       .i_t_bank     (t_bank),
-      .i_t_urgent   (t_urgent),
+      .i_t_urgent   (t_urgent_arb),
       .o_n_go       (n_go),
       .o_w_go       (w_go),
       .o_w_bank     (w_bank),
@@ -459,6 +528,10 @@ module ita_bm
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Room in the walk queue for a dropped frame: the unicast requests in the enqueue stage may
+  // still drop and push theirs.
+  assign wq_room = (32'(wq_count) + 32'(u_inflight)) < BM_WALK_D;
+
   ita_bm_admit #(
       .CFG(CFG)
   ) u_admit (
@@ -471,16 +544,58 @@ module ita_bm
       .i_desc         (desc_head),
       .o_desc_pop     (desc_pop),
       .o_res_credit   (o_res_credit),
-      .i_pd_free      (i_pd_free),
-      .o_enq          (o_enq),
-      .i_wq_full      (32'(wq_count) >= BM_WALK_D),
-      .o_wq_push      (wq_push),
-      .o_wq           (wq_in),
+      .o_u            (u_req),
+      .i_u_take       (u_take),
+      .o_mc_frm       (o_mc_frm),
+      .i_mc_frm_rdy   (i_mc_frm_rdy),
+      .i_rel_room     (rel_room),
+      .i_wq_room      (wq_room),
+      .o_wq_push      (adm_wq_push),
+      .o_wq           (adm_wq),
+      .i_drop_block   (drop_block),
       .o_evt_drop     (adm_drop),
-      .o_evt_qdrop    (o_evt_qdrop),
-      .o_irq_exhausted(o_irq_exhausted),
-      .o_irq_no_pd    (o_irq_no_pd)
+      .o_evt_qdrop    (adm_qdrop),
+      .o_irq_exhausted(o_irq_exhausted)
   );
+
+  assign handoff = o_mc_frm.vld && i_mc_frm_rdy;
+
+  ita_bm_enq #(
+      .CFG(CFG)
+  ) u_enq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_u          (u_req),
+      .o_u_take     (u_take),
+      .i_m          (i_mc_copy),
+      .o_m_rdy      (o_mc_copy_rdy),
+      .o_m_res      (o_mc_res),
+      .i_pd_free    (i_pd_free),
+      .i_q_cells    (i_q_cells),
+      .i_port_cells (i_port_cells),
+      .i_free_cells (free_cells_r),
+      .i_alpha      (alpha),
+      .i_reserve    (reserve),
+      .i_rsv_sum    (rsv_sum),
+      .i_plim       (plim),
+      .i_plim_en    (plim_en),
+      .o_shared_free(shared_free),
+      .o_enq        (o_enq),
+      .o_wq_push    (enq_wq_push),
+      .o_wq         (enq_wq),
+      .o_u_inflight (u_inflight),
+      .o_drop_block (drop_block),
+      .i_fin_count  (fin_count),
+      .o_fin_push   (fin_push),
+      .o_fin        (fin),
+      .o_evt_drop   (enq_drop),
+      .o_evt_qdrop  (enq_qdrop),
+      .o_irq_no_pd  (o_irq_no_pd)
+  );
+
+  // The join drops only in cycles in which the enqueue stage does not (i_drop_block).
+  assign wq_push = adm_wq_push || enq_wq_push;
+  assign wq_in   = adm_wq_push ? adm_wq : enq_wq;
 
   ita_ram_fifo #(
       .W($bits(bm_walk_t)),
@@ -500,22 +615,94 @@ module ita_bm
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  ita_bm_ref #(
+      .CFG(CFG)
+  ) u_ref (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rd_req      (i_rd_req),
+      .i_fin_push    (fin_push),
+      .i_fin         (fin),
+      .o_fin_count   (fin_count),
+      .i_handoff     (handoff),
+      .i_handoff_head(o_mc_frm.head),
+      .o_rel_push    (rq_push),
+      .o_rel         (rq_in),
+      .i_rel_count   (rq_count),
+      .o_rel_room    (rel_room),
+      .o_live        (live),
+      .o_hold_req    (ref_hold),
+      .o_init_done   (ref_done)
+  );
+
+  ita_ram_fifo #(
+      .W($bits(bm_walk_t)),
+      .D(RQD)
+  ) u_rel_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (rq_push),
+      .i_push_data(rq_in),
+      .o_head_vld (rq_vld),
+      .o_head     (rq_head),
+      .i_pop      (rq_pop),
+      .o_count    (rq_count),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A FIFO without the fill sweep is ready at once.
+      .o_init_done()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   ita_bm_walk #(
       .CFG(CFG)
   ) u_walk (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_wq_vld    (wq_vld),
-      .i_wq        (wq_head),
-      .o_wq_pop    (wq_pop),
-      .i_rd_push   (rd_push),
-      .o_push      (wk_push),
-      .o_push_idx  (wk_push_idx),
-      .i_link_free (!i_rd_req.vld && !tl_re),
-      .o_link_re   (wk_re),
-      .o_link_raddr(wk_raddr),
-      .i_link_rdata(lk_rdata),
-      .o_busy      (wk_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wq_vld       (wq_vld),
+      .i_wq           (wq_head),
+      .o_wq_pop       (wq_pop),
+      .i_rq_vld       (rq_vld),
+      .i_rq           (rq_head),
+      .o_rq_pop       (rq_pop),
+      .i_rd_push      (rd_push),
+      .o_push         (wk_push),
+      .o_push_idx     (wk_push_idx),
+      .i_link_free    (!i_rd_req.vld && !tl_re),
+      .o_link_re      (wk_re),
+      .o_link_raddr   (wk_raddr),
+      .i_link_rdata   (lk_rdata),
+      .o_link_want    (wk_link_want),
+      .o_hold_req     (wk_hold),
+      .i_hold_honoured(honoured),
+      .o_busy         (wk_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Admission configuration and its tables
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    adm_state             = '0;
+    adm_state.free_cells  = 16'(free_cells_r);
+    adm_state.reserve_sum = (rsv_sum > BM_RSUM_W'(16'hffff)) ? 16'hffff : 16'(rsv_sum);
+    adm_state.shared_free = 16'(shared_free);
+    adm_state.live        = live;
+    adm_state.rel_pending = 16'(rq_count);
+    adm_state.fin_pending = 16'(fin_count);
+  end
+
+  ita_bm_adm_cfg #(
+      .CFG(CFG)
+  ) u_adm_cfg (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_ta_req (i_ta_req),
+      .o_ta_rsp (ta_rsp_adm),
+      .o_alpha  (alpha),
+      .o_reserve(reserve),
+      .o_rsv_sum(rsv_sum),
+      .o_plim   (plim),
+      .o_plim_en(plim_en),
+      .i_adm    (adm_state)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -527,7 +714,7 @@ module ita_bm
     status.free_bank1     = 16'(fl_count[1]);
     status.frames_pending = 16'(rec_count);
     status.desc_pending   = 16'(desc_count);
-    status.walk_pending   = 16'(wq_count) + 16'(wk_busy);
+    status.walk_pending   = 16'(wq_count) + 16'(rq_count) + 16'(wk_busy);
     status.init_done      = init_done_r;
   end
 
@@ -537,7 +724,7 @@ module ita_bm
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_ta_req    (i_ta_req),
-      .o_ta_rsp    (o_ta_rsp),
+      .o_ta_rsp    (ta_rsp_buf),
       .o_t_req     (t_req),
       .o_t_bank    (t_bank),
       .o_t_urgent  (t_urgent),
@@ -547,7 +734,7 @@ module ita_bm
       .o_t_wdata   (t_wdata),
       .i_t_go      (t_go),
       .i_bank_rdata(bk_rdata),
-      .i_l_rd_free (!i_rd_req.vld),
+      .i_l_rd_free (t_l_rd_free),
       .o_l_re      (tl_re),
       .o_l_raddr   (tl_raddr),
       .i_link_rdata(lk_rdata),
@@ -558,6 +745,7 @@ module ita_bm
       .o_stall     (t_stall),
       .o_hold_cell (t_hold_cell),
       .o_hold_link (t_hold_link),
+      .o_link_claim(t_link_claim),
       .i_status    (status)
   );
 
@@ -565,23 +753,42 @@ module ita_bm
   // Read hold: a claiming access that the cell reads keep from its slot asks the editor for
   // one cycle without a read
   // ---------------------------------------------------------------------------------------
+  // Slot turns: in the cycle after a hold the walker's link step may go before a claiming
+  // link table read, two cycles after it the held write before a claiming cell access.
+  assign t_l_rd_free  = !i_rd_req.vld && !(slot2 && wk_first && wk_link_want);
+  assign t_urgent_arb = t_urgent && !(slot3 && w_first && w_claim_pend);
+  assign o_ta_rsp     = ta_rsp_buf | ta_rsp_adm;
+
   ita_bm_hold u_hold (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_hold_cell(t_hold_cell),
-      .i_hold_link(t_hold_link),
-      .i_w_req    (w_req),
-      .i_w_go     (w_go),
-      .i_t_go     (t_go),
-      .i_rd_vld   (i_rd_req.vld),
-      .o_rd_hold  (o_rd_hold)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hold_cell    (t_hold_cell),
+      .i_hold_link    (t_hold_link),
+      .i_ta_cell_claim(t_req && t_urgent),
+      .i_ta_link_claim(t_link_claim),
+      .i_w_req        (w_req),
+      .i_w_go         (w_go),
+      .i_t_go         (t_go),
+      .i_wk_hold      (wk_hold),
+      .i_wk_link_want (wk_link_want),
+      .i_ref_hold     (ref_hold),
+      .i_rd_vld       (i_rd_req.vld),
+      .o_rd_hold      (o_rd_hold),
+      .o_slot2        (slot2),
+      .o_slot3        (slot3),
+      .o_wk_first     (wk_first),
+      .o_w_first      (w_first),
+      .o_w_claim_pend (w_claim_pend),
+      .o_honoured     (honoured)
   );
 
   // ---------------------------------------------------------------------------------------
   // Events: the buffer manager's drop first; the editor holds its drop while busy.
   // ---------------------------------------------------------------------------------------
-  assign o_evt_drop_core     = adm_drop.vld ? adm_drop : i_evt_drop_ped;
-  assign o_evt_drop_ped_busy = adm_drop.vld;
+  assign bm_drop             = adm_drop.vld ? adm_drop : enq_drop;
+  assign o_evt_drop_core     = bm_drop.vld ? bm_drop : i_evt_drop_ped;
+  assign o_evt_drop_ped_busy = bm_drop.vld;
+  assign o_evt_qdrop         = adm_qdrop.vld ? adm_qdrop : enq_qdrop;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -603,6 +810,18 @@ module ita_bm
   a_link_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wl_we && tl_we))
   else $error("ita_bm: two link writes in one cycle");
+  a_drop_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(adm_drop.vld && enq_drop.vld) && !(adm_wq_push && enq_wq_push))
+  else $error("ita_bm: join and enqueue stage dropped in one cycle");
+  a_walk_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wq_push |-> (32'(wq_count) < BM_WALK_D) || wq_pop)
+  else $error("ita_bm: walk queue overflow");
+  a_rel_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rq_push |-> (32'(rq_count) < RQD) || rq_pop)
+  else $error("ita_bm: release queue overflow");
   a_push_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_push & wk_push) == 2'b00)
   else $error("ita_bm: read free and walker push on one bank in one cycle");

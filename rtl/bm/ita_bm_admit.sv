@@ -1,4 +1,4 @@
-// ita_bm_admit: joins each written frame with its descriptor and admits or drops it.
+// ita_bm_admit: joins each written frame with its descriptor and decides where it goes.
 //
 // Function: frames and descriptors arrive in the same order, without tags; the join takes
 // the heads of the frame record FIFO and the descriptor FIFO together (at most one frame per
@@ -6,16 +6,18 @@
 // error mark). The frame is dropped, with exactly one reason, in this order of precedence:
 //   error mark on the last word: DROP_OVERSIZE (truncated) or DROP_MAC_ERROR;
 //   descriptor action ACT_DROP: the descriptor's drop reason;
-//   descriptor action ACT_GROUP: DROP_EMPTY_GROUP (no replicator in this release; asserted
-//     never to arrive);
 //   a cell could not be allocated: DROP_BUF_EXHAUSTED;
-//   no free packet descriptor in QM: DROP_NO_DESCRIPTOR;
-// otherwise it is enqueued to QM. A dropped frame with cells goes to the walk queue. The
-// free-descriptor count of QM lags one enqueue (QM updates it the cycle after it takes one),
-// so the enqueue issued in the previous cycle is subtracted here.
-// Latency: the join is combinational on the FIFO heads; o_enq, o_res_credit, the events and
-// the interrupt pulses are registered (one cycle after the join).
-// Handshakes: a join that needs the walk queue waits while it is full. o_enq has no ready.
+// otherwise a multicast frame (ACT_GROUP, or ACT_FORWARD with mirror or copy to CPU) is handed
+// to the replicator and a unicast one becomes a request to the enqueue stage, which decides
+// admission. A dropped frame with cells goes to the walk queue.
+// Ordering: a drop of the join shares the event outputs and the walk queue with the drops of
+// the enqueue stage; it waits in a cycle in which the enqueue stage decides a unicast request
+// (i_drop_block), so the two never meet.
+// Latency: the join is combinational on the FIFO heads; o_res_credit, the drop events and the
+// interrupt pulse are registered (one cycle after the join); the unicast request and the
+// multicast hand-over are combinational.
+// Handshakes: o_u.vld/i_u_take, o_mc_frm.vld/i_mc_frm_rdy; room in the walk queue and in the
+// release reserve as inputs.
 module ita_bm_admit
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -33,19 +35,23 @@ module ita_bm_admit
     input  logic      i_desc_vld,
     input  pkt_desc_t i_desc,
     output logic      o_desc_pop,
-    output logic      o_res_credit,     // descriptor slot freed (pulse)
-    // Queue manager
-    input  pd_cnt_t   i_pd_free,
-    output enq_req_t  o_enq,
+    output logic      o_res_credit,    // descriptor slot freed (pulse)
+    // Unicast request to the enqueue stage
+    output enq_req_t  o_u,
+    input  logic      i_u_take,
+    // Multicast frame to the replicator
+    output mc_frame_t o_mc_frm,
+    input  logic      i_mc_frm_rdy,
+    input  logic      i_rel_room,      // a live multicast frame more fits the release queue
     // Walk queue
-    input  logic      i_wq_full,
+    input  logic      i_wq_room,       // room for one more dropped frame (in-flight counted)
     output logic      o_wq_push,
     output bm_walk_t  o_wq,
+    input  logic      i_drop_block,    // the enqueue stage decides a unicast request now
     // Events
     output cnt_evt_t  o_evt_drop,
     output cnt_evt_t  o_evt_qdrop,
-    output logic      o_irq_exhausted,
-    output logic      o_irq_no_pd
+    output logic      o_irq_exhausted
 );
 
   localparam int unsigned QW = $clog2(CFG.NQUEUES);
@@ -55,31 +61,28 @@ module ita_bm_admit
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The descriptor fields for the replicator (group, copy, mirror), the VLAN and the traffic
-  // class are not used by the buffer manager in this release.
+  // The group and mirror fields, the VLAN and the traffic class of the descriptor are for the
+  // replicator (carried in o_mc_frm), not read here.
   pkt_desc_t    desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic         join_rdy;
   logic         go;
   logic         drop;
+  logic         is_mc;
   drop_reason_e reason;
-  logic         pd_ok;
   logic         needs_walk;
   logic         qdrop;
-  enq_req_t     enq_r;
+  logic         drop_ok;
+  logic         u_vld;
   cnt_evt_t     evt_drop_r;
   cnt_evt_t     evt_qdrop_r;
   logic         credit_r;
   logic         irq_ex_r;
-  logic         irq_pd_r;
   qid_t         qid;
 
   assign desc     = i_desc;
   assign join_rdy = i_rec_vld && i_desc_vld;
-
-  // The enqueue of the previous cycle is not yet in QM's free count.
-  assign pd_ok    = (i_pd_free > pd_cnt_t'(enq_r.vld));
 
   always_comb begin
     drop   = 1'b1;
@@ -88,31 +91,81 @@ module ita_bm_admit
       reason = i_rec.info.err_trunc ? DROP_OVERSIZE : DROP_MAC_ERROR;
     end else if (desc.action == ACT_DROP) begin
       reason = desc.drop_reason;
-    end else if (desc.action != ACT_FORWARD) begin
-      reason = DROP_EMPTY_GROUP;
     end else if (i_rec.exhausted) begin
       reason = DROP_BUF_EXHAUSTED;
-    end else if (!pd_ok) begin
-      reason = DROP_NO_DESCRIPTOR;
     end else begin
       drop = 1'b0;
     end
   end
 
-  // A forwarded frame dropped for want of buffer resources counts against its queue.
+  // Frames with copies go to the replicator; the unicast copy of a forwarded frame that is
+  // also mirrored or copied is one of them.
+  assign is_mc = (desc.action == ACT_GROUP) ||
+      ((desc.action == ACT_FORWARD) && (desc.mirror || desc.copy_cpu));
+
+  // An exhausted forwarded frame (mirrored or copied or not) counts against its destination
+  // queue; a group frame has no single queue.
   assign qdrop = drop && (desc.action == ACT_FORWARD) && !i_rec.info.err &&
-      ((reason == DROP_BUF_EXHAUSTED) || (reason == DROP_NO_DESCRIPTOR));
+      (reason == DROP_BUF_EXHAUSTED);
 
   assign needs_walk = drop && (i_rec.ncells != '0);
-  assign go = join_rdy && !(needs_walk && i_wq_full);
+  assign drop_ok = !i_drop_block && (!needs_walk || i_wq_room);
 
-  assign o_rec_pop = go;
+  // The unicast request needs room in the walk queue too: the enqueue stage may drop it.
+  assign u_vld = join_rdy && !drop && !is_mc && i_wq_room;
+
+  always_comb begin
+    go = 1'b0;
+    if (join_rdy) begin
+      if (drop) begin
+        go = drop_ok;
+      end else if (is_mc) begin
+        go = i_mc_frm_rdy && i_rel_room;
+      end else begin
+        go = i_u_take;
+      end
+    end
+  end
+
+  assign o_rec_pop  = go;
   assign o_desc_pop = go;
-  assign o_wq_push = go && needs_walk;
+  assign o_wq_push  = go && needs_walk;
   always_comb begin
     o_wq        = '0;
     o_wq.head   = i_rec.head;
     o_wq.ncells = i_rec.ncells;
+  end
+
+  // Unicast request: the packet as the queue manager stores it.
+  always_comb begin
+    o_u                 = '0;
+    o_u.vld             = u_vld;
+    o_u.port            = desc.dst_port;
+    o_u.queue           = desc.dst_queue;
+    o_u.pkt.head        = i_rec.head;
+    o_u.pkt.ncells      = i_rec.ncells;
+    o_u.pkt.len         = i_rec.info.len;
+    o_u.pkt.mcast       = 1'b0;
+    o_u.pkt.rw          = desc.rw;
+    o_u.pkt.present     = desc.present;
+    o_u.pkt.off         = desc.off;
+    o_u.pkt.src_port    = desc.src_port;
+    o_u.pkt.trap_reason = desc.trap_reason;
+    o_u.pkt.drop_reason = desc.drop_reason;
+    o_u.pkt.trace       = desc.trace;
+    o_u.pkt.trace_id    = desc.trace_id;
+    o_u.pkt.ts_in       = desc.ts;
+    o_u.pkt.ts_enq      = '0;
+  end
+
+  // Multicast hand-over: the frame as written and its descriptor.
+  always_comb begin
+    o_mc_frm        = '0;
+    o_mc_frm.vld    = join_rdy && !drop && is_mc && i_rel_room;
+    o_mc_frm.head   = i_rec.head;
+    o_mc_frm.ncells = i_rec.ncells;
+    o_mc_frm.len    = i_rec.info.len;
+    o_mc_frm.desc   = desc;
   end
 
   // Global queue id: port * NQUEUES + queue, NQUEUES a power of two.
@@ -120,53 +173,31 @@ module ita_bm_admit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enq_r.vld       <= 1'b0;
       evt_drop_r.vld  <= 1'b0;
       evt_qdrop_r.vld <= 1'b0;
       credit_r        <= 1'b0;
       irq_ex_r        <= 1'b0;
-      irq_pd_r        <= 1'b0;
     end else begin
-      enq_r.vld       <= go && !drop;
       evt_drop_r.vld  <= go && drop;
       evt_qdrop_r.vld <= go && qdrop;
       credit_r        <= go;
       irq_ex_r        <= go && (reason == DROP_BUF_EXHAUSTED);
-      irq_pd_r        <= go && (reason == DROP_NO_DESCRIPTOR);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (go) begin
-      enq_r.port            <= desc.dst_port;
-      enq_r.queue           <= desc.dst_queue;
-      enq_r.pkt.head        <= i_rec.head;
-      enq_r.pkt.ncells      <= i_rec.ncells;
-      enq_r.pkt.len         <= i_rec.info.len;
-      enq_r.pkt.mcast       <= 1'b0;
-      enq_r.pkt.rw          <= desc.rw;
-      enq_r.pkt.present     <= desc.present;
-      enq_r.pkt.off         <= desc.off;
-      enq_r.pkt.src_port    <= desc.src_port;
-      enq_r.pkt.trap_reason <= desc.trap_reason;
-      enq_r.pkt.drop_reason <= desc.drop_reason;
-      enq_r.pkt.trace       <= desc.trace;
-      enq_r.pkt.trace_id    <= desc.trace_id;
-      enq_r.pkt.ts_in       <= desc.ts;
-      enq_r.pkt.ts_enq      <= '0;
-      evt_drop_r.idx        <= 8'(reason);
-      evt_drop_r.bytes      <= i_rec.info.len;
-      evt_qdrop_r.idx       <= 8'(qid);
-      evt_qdrop_r.bytes     <= i_rec.info.len;
+      evt_drop_r.idx    <= 8'(reason);
+      evt_drop_r.bytes  <= i_rec.info.len;
+      evt_qdrop_r.idx   <= 8'(qid);
+      evt_qdrop_r.bytes <= i_rec.info.len;
     end
   end
 
-  assign o_enq           = enq_r;
   assign o_evt_drop      = evt_drop_r;
   assign o_evt_qdrop     = evt_qdrop_r;
   assign o_res_credit    = credit_r;
   assign o_irq_exhausted = irq_ex_r;
-  assign o_irq_no_pd     = irq_pd_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -189,24 +220,29 @@ module ita_bm_admit
         desc.len,
         i_rec.info.len
     );
-  a_no_group :
+  a_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      go |-> (desc.action == ACT_FORWARD) || (desc.action == ACT_DROP))
-  else $error("ita_bm_admit: descriptor action %0d is not handled in this release", desc.action);
+      go |-> (desc.action == ACT_FORWARD) || (desc.action == ACT_DROP) ||
+      (desc.action == ACT_GROUP))
+  else $error("ita_bm_admit: descriptor action %0d is not defined", desc.action);
   a_drop_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       go && (desc.action == ACT_DROP) |-> (desc.drop_reason != DROP_NONE))
   else $error("ita_bm_admit: drop descriptor without a drop reason");
+  a_group_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      go && !drop && (desc.action == ACT_GROUP) |-> (desc.rep_len != '0))
+  else $error("ita_bm_admit: group descriptor with an empty replication list");
   a_dest_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      go && !drop |-> (32'(desc.dst_port) <= CFG.NPORTS) &&
+      go && !drop && !is_mc |-> (32'(desc.dst_port) <= CFG.NPORTS) &&
       (32'(desc.dst_queue) < CFG.NQUEUES))
   else $error("ita_bm_admit: destination queue out of range");
-  a_enq_cells :
+  a_pass_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) go && !drop |-> (i_rec.ncells != '0))
-  else $error("ita_bm_admit: enqueue of a frame without cells");
-  a_pd_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq.vld |-> (i_pd_free != '0))
-  else $error("ita_bm_admit: enqueue issued with no free descriptor");
+  else $error("ita_bm_admit: frame without cells passed on");
+  a_take_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_u_take |-> u_vld)
+  else $error("ita_bm_admit: unicast request taken while not valid");
 
 endmodule : ita_bm_admit

@@ -1,43 +1,59 @@
 // ita_bm_hold: read hold of the buffer manager: asks the editor for one cycle without a cell
-// read, so that an access that waited its claim time gets the slot the reads keep taking.
+// read, so that a claim that waited its time gets the slot the reads keep taking.
 //
-// Function: a hold request comes from an access that waited its claim time and is not served
-// this cycle because a cell read takes what it needs: a TBL_BM_CELL access whose bank the
-// queued read takes, a TBL_BM_LINK read (a cell read request takes the link RAM read port), a
-// cell write held back BM_W_WAIT cycles in a row (its only bank taken by the queued read).
-// A request in cycle c raises o_rd_hold in c+1; the editor grants no read in c+1, so no read
-// request reaches the buffer manager in c+2: the link read is served in c+2, and the queued
-// read (a request of c+1) goes in c+2 and leaves the queue empty in c+3, when the cell access
-// or else the held write takes its bank before the new read of c+3 (which is queued).
-// Spacing: a gap counter keeps holds at least BM_HOLD_GAP cycles apart; a request waits while
-// it runs. The editor loses one read cycle per hold.
+// Function: hold requests come from a TBL_BM_CELL access whose bank the queued read takes, a
+// TBL_BM_LINK read beside a cell read request, a cell write held back BM_W_WAIT cycles in a
+// row, the walker after BM_W_WAIT cycles without a step, and a reference-count final after
+// BM_W_WAIT cycles behind dereferences. A request in cycle c raises o_rd_hold in c+1; the
+// editor grants no read in c+1, so no read request reaches the buffer manager in c+2
+// (o_slot2): the link RAM read port and the reference update slot are free, and the queued
+// read (a request of c+1) goes. In c+3 (o_slot3) the read queue is empty and no read frees a
+// cell: a claiming cell access or else the held write takes its bank, the walker's push port
+// is free.
+// Sharing: two pairs can need one slot: the link table read and the walker's link step (slot
+// 2), the cell table access and the held write (slot 3). A turn flag per pair lets the table
+// access go first unless it went first at the previous conflict of that pair
+// (o_wk_first, o_w_first), so the other side waits at most one more hold.
+// Spacing: holds at least BM_HOLD_GAP cycles apart (a request waits); one read lost per hold.
+// Bounds: the held write waits fewer than BM_CLAIM_MAX cycles while the editor honours the
+// hold (asserted; o_honoured: no read came in the cycle after a hold for BM_CLAIM_MAX cycles).
 // Latency: request to o_rd_hold 1 cycle, up to BM_HOLD_GAP - 1 more while the gap runs.
-// Handshakes: o_rd_hold is a one-cycle pulse; the editor issues no read request in the cycle
-// after it (the editor asserts that). A read that comes anyway is served as usual: the claim
-// then waits for the next hold or a cycle the reads leave, as it would without the hold.
 module ita_bm_hold
   import ita_bm_pkg::*;
 (
-    input  logic i_clk,
-    input  logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // Table access that claims a slot and is not served this cycle
-    input  logic i_hold_cell,  // TBL_BM_CELL, its bank taken by the queued read
-    input  logic i_hold_link,  // TBL_BM_LINK read, link RAM read port taken by a cell read
+    input logic i_hold_cell,  // TBL_BM_CELL, its bank taken by the queued read
+    input logic i_hold_link,  // TBL_BM_LINK read, link RAM read port taken by a cell read
+    input logic i_ta_cell_claim,  // a claiming (urgent) cell access is pending
+    input logic i_ta_link_claim,  // a claiming link table read is pending
     // Cell write and its grant; a table access granted on a bank
-    input  logic i_w_req,
-    input  logic i_w_go,
-    input  logic i_t_go,
-    // Cell read request of the cycle (for the assertions: the editor honoured the hold)
-    input  logic i_rd_vld,
+    input logic i_w_req,
+    input logic i_w_go,
+    input logic i_t_go,
+    // Walker and reference count
+    input logic i_wk_hold,
+    input logic i_wk_link_want,
+    input logic i_ref_hold,
+    // Cell read request of the cycle (the editor honoured the hold)
+    input logic i_rd_vld,
     // To the editor's cell-read arbitration
-    output logic o_rd_hold
+    output logic o_rd_hold,
+    // Slot cycles and the turns of the two pairs
+    output logic o_slot2,
+    output logic o_slot3,
+    output logic o_wk_first,
+    output logic o_w_first,
+    output logic o_w_claim_pend,
+    output logic o_honoured
 );
 
-  localparam int unsigned WCW = $clog2(BM_W_WAIT + 1);
+  localparam int unsigned WCW = $clog2(BM_CLAIM_MAX + 2);
   localparam int unsigned GCW = $clog2(BM_HOLD_GAP);
 
-  if ((BM_W_WAIT < 1) || (BM_HOLD_GAP < 4)) begin : g_param_error
-    $error("ita_bm_hold: BM_W_WAIT must be at least 1 and BM_HOLD_GAP at least 4");
+  if ((BM_W_WAIT < 1) || (BM_HOLD_GAP < 4) || (BM_CLAIM_MAX <= BM_W_WAIT)) begin : g_param_error
+    $error("ita_bm_hold: BM_W_WAIT, BM_HOLD_GAP or BM_CLAIM_MAX out of range");
   end
 
   logic [WCW-1:0] w_wait_r;  // cycles the current cell write has been held back in a row
@@ -46,10 +62,16 @@ module ita_bm_hold
   logic [GCW-1:0] gap_r;  // cycles until a hold may be raised again
   logic           hold_nxt;
   logic           hold_r;
+  logic           slot2_r;
+  logic           slot3_r;
+  logic           wk_first_r;
+  logic           w_first_r;
+  logic [WCW-1:0] since_dis_r;  // cycles since a hold was not honoured
 
-  assign w_claim  = i_w_req && !i_w_go && (32'(w_wait_r) >= BM_W_WAIT);
-  assign req      = i_hold_cell || i_hold_link || w_claim;
-  assign hold_nxt = req && (gap_r == '0);
+  assign o_w_claim_pend = i_w_req && (32'(w_wait_r) >= BM_W_WAIT);
+  assign w_claim        = o_w_claim_pend && !i_w_go;
+  assign req            = i_hold_cell || i_hold_link || w_claim || i_wk_hold || i_ref_hold;
+  assign hold_nxt       = req && (gap_r == '0);
 
   // Wait of the cell write: counts the cycles it is held back, from zero at each grant (a
   // cycle without a request also starts it again).
@@ -58,18 +80,22 @@ module ita_bm_hold
       w_wait_r <= '0;
     end else if (!i_w_req || i_w_go) begin
       w_wait_r <= '0;
-    end else if (32'(w_wait_r) < BM_W_WAIT) begin
+    end else if (32'(w_wait_r) <= BM_CLAIM_MAX) begin
       w_wait_r <= w_wait_r + 1'b1;
     end
   end
 
-  // Gap between holds
+  // Gap between holds, slot cycles
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r  <= '0;
-      hold_r <= 1'b0;
+      gap_r   <= '0;
+      hold_r  <= 1'b0;
+      slot2_r <= 1'b0;
+      slot3_r <= 1'b0;
     end else begin
-      hold_r <= hold_nxt;
+      hold_r  <= hold_nxt;
+      slot2_r <= hold_r;
+      slot3_r <= slot2_r;
       if (hold_nxt) begin
         gap_r <= GCW'(BM_HOLD_GAP - 1);
       end else if (gap_r != '0) begin
@@ -78,24 +104,64 @@ module ita_bm_hold
     end
   end
 
-  assign o_rd_hold = hold_r;
+  // Turns: flipped at each conflict of a pair in its slot cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wk_first_r <= 1'b0;
+      w_first_r  <= 1'b0;
+    end else begin
+      if (slot2_r && i_ta_link_claim && i_wk_link_want) begin
+        wk_first_r <= !wk_first_r;
+      end
+      if (slot3_r && i_ta_cell_claim && o_w_claim_pend) begin
+        w_first_r <= !w_first_r;
+      end
+    end
+  end
+
+  // A read in the cycle after a hold: the editor did not honour it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_dis_r <= WCW'(BM_CLAIM_MAX);
+    end else if (slot2_r && i_rd_vld) begin
+      since_dis_r <= '0;
+    end else if (32'(since_dis_r) < BM_CLAIM_MAX) begin
+      since_dis_r <= since_dis_r + 1'b1;
+    end
+  end
+
+  assign o_rd_hold  = hold_r;
+  assign o_slot2    = slot2_r;
+  assign o_slot3    = slot3_r;
+  assign o_wk_first = wk_first_r;
+  assign o_w_first  = w_first_r;
+  assign o_honoured = (32'(since_dis_r) >= BM_CLAIM_MAX);
 
   // ---------------------------------------------------------------------------------------
   // Assertions: the outcome of a hold that the editor honoured (no read in the next cycle)
   // ---------------------------------------------------------------------------------------
-  // A claiming link read has the link RAM read port in the cycle without a read.
+  // A claiming link read has the link RAM read port in the cycle without a read, unless the
+  // walker has the turn.
   a_hold_link_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_hold ##1 !i_rd_vld |-> !i_hold_link)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_hold ##1 !i_rd_vld && !(wk_first_r && i_wk_link_want) |-> !i_hold_link)
   else $error("ita_bm_hold: link table read still waiting in the cycle after a hold");
   // The read queue is empty in the cycle after that: a claiming cell access takes its bank,
+  // unless the held write has the turn,
   a_hold_cell_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_hold ##1 !i_rd_vld |=> !i_hold_cell)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_hold ##1 !i_rd_vld ##1 !(w_first_r && o_w_claim_pend) |-> !i_hold_cell)
   else $error("ita_bm_hold: cell table access still waiting two cycles after a hold");
   // ... and so does a claiming cell write, unless a table access takes a bank first.
   a_hold_write_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_hold ##1 !i_rd_vld |=> !w_claim || i_t_go)
   else $error("ita_bm_hold: held cell write still waiting two cycles after a hold");
+  // The held write's wait is bounded while the editor honours the hold.
+  a_write_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_honoured |-> (32'(w_wait_r) < BM_CLAIM_MAX))
+  else $error("ita_bm_hold: cell write held back %0d cycles", w_wait_r);
 
   // At least BM_HOLD_GAP cycles from one hold to the next, counted apart from the gap counter
   // (simulation only: synthesis has no use for it).

@@ -21,6 +21,24 @@ package ita_bm_pkg;
   localparam int unsigned BM_WALK_D = 16;
   // Width of the table-access RAM slices of a buffer cell.
   localparam int unsigned BM_QUARTER_W = 128;
+  // Cycles from a copy request taken (i_mc_copy.vld and o_mc_copy_rdy) to its result and its
+  // enqueue.
+  localparam int unsigned BM_MC_RES_LAT = 3;
+  // Entries of the FIFO of multicast frame finals waiting for the reference count.
+  localparam int unsigned BM_FIN_D = 8;
+  // Most cycles a held cell write, a walker step or a final waits while the editor honours the
+  // read hold: claim time, the gap after an earlier hold, the slot, and one more hold when a
+  // table access had the slot (specification, "Wait bounds").
+  localparam int unsigned BM_CLAIM_MAX = 96;
+  // Bits of the largest number of copies of one frame (all list entries, mirror, CPU).
+  localparam int unsigned BM_COPIES_W = $clog2(MAX_REP + 3);
+  // Bits of the sum of every queue's reserve.
+  localparam int unsigned BM_RSUM_W = QID_W + CELL_W + 1;
+
+  // Admission alpha codes (TBL_BM_QADM): 0 off, 1..10 alpha = 2^(code - 7), above closed.
+  localparam logic [3:0] BM_ALPHA_OFF = 4'd0;
+  localparam logic [3:0] BM_ALPHA_ONE = 4'd7;
+  localparam logic [3:0] BM_ALPHA_MAX = 4'd10;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The functions take the whole configuration record and read only some of its fields.
@@ -45,6 +63,22 @@ package ita_bm_pkg;
   function automatic int unsigned nsub(cfg_t c);
     return c.CORE_W / BM_QUARTER_W;
   endfunction
+
+  // Bits of a reference count's magnitude in a configuration: the largest number of copies of
+  // one frame is REP_ENTRIES + 2 (every list entry, the mirror copy, the CPU copy).
+  function automatic int unsigned ref_w(cfg_t c);
+    return $clog2(c.REP_ENTRIES + 3);
+  endfunction
+
+  // Bits of a frame's cell count in a configuration (largest frame).
+  function automatic int unsigned fcell_w(cfg_t c);
+    return $clog2(c.MAX_FRAME_B / CELL_B + 2);
+  endfunction
+
+  // Entries of the release queue: one for every live multicast frame.
+  function automatic int unsigned bm_rel_d(cfg_t c);
+    return (c.NCELLS / 4 < 1024) ? c.NCELLS / 4 : 1024;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Frame information that the aligner hands to the writer with a frame's last cell word.
@@ -68,6 +102,51 @@ package ita_bm_pkg;
     cell_ptr_t         head;
     logic [CELL_W-1:0] ncells;
   } bm_walk_t;
+
+  // A multicast frame's final (enqueue stage to the reference count): the copies enqueued.
+  typedef struct packed {
+    cell_ptr_t              head;
+    logic [CELL_W-1:0]      ncells;
+    logic [BM_COPIES_W-1:0] copies;
+  } bm_fin_t;
+
+  // Table TBL_BM_QADM (index = global queue id), read and write.
+  //   bits 3:0    alpha code: 0 off, 1..10 alpha = 2^(code - 7) (1/64 .. 8), 11..15 closed
+  //   bits 18:4   reserve, cells
+  //   bits 127:19 reserved, zero
+  typedef struct packed {
+    logic [TA_DATA_W-19-1:0] rsvd;
+    cell_cnt_t               reserve;
+    logic [3:0]              alpha;
+  } bm_ta_qadm_t;
+
+  // Table TBL_BM_PADM (index = port, CPU port last), read and write.
+  //   bits 14:0   limit, cells of all the port's queues
+  //   bit  15     limit enabled
+  //   bits 127:16 reserved, zero
+  typedef struct packed {
+    logic [TA_DATA_W-16-1:0] rsvd;
+    logic                    en;
+    cell_cnt_t               limit;
+  } bm_ta_padm_t;
+
+  // Table TBL_BM_ADM (index 0), read only.
+  //   bits 15:0   free cells of both banks
+  //   bits 31:16  sum of the queues' reserves (saturates)
+  //   bits 47:32  shared free cells
+  //   bits 63:48  live multicast frames
+  //   bits 79:64  release-queue entries
+  //   bits 95:80  finals waiting
+  //   bits 127:96 reserved, zero
+  typedef struct packed {
+    logic [TA_DATA_W-96-1:0] rsvd;
+    logic [15:0]             fin_pending;
+    logic [15:0]             rel_pending;
+    logic [15:0]             live;
+    logic [15:0]             shared_free;
+    logic [15:0]             reserve_sum;
+    logic [15:0]             free_cells;
+  } bm_ta_adm_t;
 
   // Table TBL_BM_LINK (index = cell pointer), read and write: the link entry of the cell.
   //   bits 13:0   next cell pointer

@@ -18,8 +18,10 @@ module ita_bm_rd
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
-    // Requests from the editor
+    // Requests from the editor (deref and head are the reference count's, ita_bm_ref)
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cell_rd_req_t                    i_rd_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Bank arbiter
     output logic                            o_n_bank,
     output logic         [baddr_w(CFG)-1:0] o_n_addr,

@@ -51,6 +51,7 @@ module ita_bm_ta
     // Read hold requests: a claiming access that a cell read keeps from its slot
     output logic                                    o_hold_cell,
     output logic                                    o_hold_link,
+    output logic                                    o_link_claim,     // claiming link read
     // Status
     input  bm_ta_status_t                           i_status
 );
@@ -96,7 +97,7 @@ module ita_bm_ta
   ta_src_e                    src;
   // Response pipeline
   logic                       a1_vld_r;
-  logic    [             3:0] a1_tag_r;
+  logic    [    TA_TAG_W-1:0] a1_tag_r;
   logic                       a1_err_r;
   ta_src_e                    a1_src_r;
   logic                       a1_bank_r;
@@ -155,6 +156,7 @@ module ita_bm_ta
   // it before everything else), a claiming link read only by a cell read request.
   assign o_hold_cell = o_t_req && urgent && !i_t_go;
   assign o_hold_link = pend_r && is_link && !bad && !req_r.wr && urgent && !i_l_rd_free;
+  assign o_link_claim = pend_r && is_link && !bad && !req_r.wr && urgent;
 
   always_comb begin
     serve = 1'b0;

@@ -4,10 +4,13 @@
 // every port, CPU port included) a linked list of descriptors with head, tail and depth in
 // packets and cells. One enqueue (from BM) and one dequeue (from SCH) per cycle, forwarded
 // when both hit one queue, an empty queue included (the dequeue takes the packet being
-// enqueued). Each descriptor gets the enqueue timestamp i_ts. Serves TBL_QM_QUEUE and
-// TBL_QM_PD on the table-access bus.
+// enqueued). Each descriptor gets the enqueue timestamp i_ts. Exports the cells per queue and
+// per port (admission, watermarks). Serves TBL_QM_QUEUE and TBL_QM_PD on the table-access bus;
+// a TBL_QM_PD read that waited TA_CLAIM_WAIT cycles raises o_deq_hold once (the scheduler
+// leaves out the next cycle's dequeue).
 // Latency: dequeue request (i_deq.vld) to o_deq_rsp QM_DEQ_LAT = 2 cycles; an enqueue in
-// cycle c shows in o_q_pkts and o_pd_free in cycle c+1 and can be dequeued in cycle c;
+// cycle c shows in o_q_pkts, o_q_cells, o_port_cells and o_pd_free in cycle c+1 and can be
+// dequeued in cycle c; a dequeue's cells leave o_q_cells in cycle c+2;
 // o_evt_enq one cycle after the enqueue, o_evt_deq with the dequeue response. Init sweep:
 // CFG.NPDS + 1 cycles after reset to o_init_done.
 // Handshakes: i_enq and i_deq without ready, one each per cycle. An enqueue only while
@@ -21,26 +24,31 @@ module ita_qm
 #(
     parameter cfg_t CFG = CFG_EDGE
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // Timestamp (core cycles)
-    input  ts_t                              i_ts,
+    input  ts_t                               i_ts,
     // Enqueue from the buffer manager
-    input  enq_req_t                         i_enq,
-    output pd_cnt_t                          o_pd_free,
+    input  enq_req_t                          i_enq,
+    output pd_cnt_t                           o_pd_free,
     // Dequeue from the scheduler, response to the editor
-    input  deq_req_t                         i_deq,
-    output deq_rsp_t                         o_deq_rsp,
+    input  deq_req_t                          i_deq,
+    output deq_rsp_t                          o_deq_rsp,
     // Queue status to the scheduler: packets enqueued and not yet requested
-    output pd_cnt_t  [total_queues(CFG)-1:0] o_q_pkts,
+    output pd_cnt_t   [total_queues(CFG)-1:0] o_q_pkts,
+    // Occupancy in cells per queue and per port (admission, watermarks)
+    output cell_cnt_t [total_queues(CFG)-1:0] o_q_cells,
+    output cell_cnt_t [   all_ports(CFG)-1:0] o_port_cells,
+    // Dequeue hold to the scheduler: no dequeue request in the next cycle, please
+    output logic                              o_deq_hold,
     // Events
-    output cnt_evt_t                         o_evt_enq,
-    output cnt_evt_t                         o_evt_deq,
+    output cnt_evt_t                          o_evt_enq,
+    output cnt_evt_t                          o_evt_deq,
     // Table access
-    input  ta_req_t                          i_ta_req,
-    output ta_rsp_t                          o_ta_rsp,
+    input  ta_req_t                           i_ta_req,
+    output ta_rsp_t                           o_ta_rsp,
     // Init sweep done
-    output logic                             o_init_done
+    output logic                              o_init_done
 );
 
   localparam int unsigned TQ = total_queues(CFG);
@@ -62,72 +70,75 @@ module ita_qm
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
-  logic                        init_done;
-  logic                        init_done_r;
+  logic                                       init_done;
+  logic                                       init_done_r;
 
   // Free list
-  logic                        fl_head_vld;
-  pdp_t                        fl_head;
-  logic                        fl_pop;
-  logic                        fl_push;
-  pdp_t                        fl_push_data;
-  logic         [       PDW:0] fl_count;
+  logic                                       fl_head_vld;
+  pdp_t                                       fl_head;
+  logic                                       fl_pop;
+  logic                                       fl_push;
+  pdp_t                                       fl_push_data;
+  logic         [                      PDW:0] fl_count;
 
   // Enqueue and dequeue of this cycle
-  qid_t                        qe;
-  qid_t                        qd;
-  pd_cnt_t                     enq_n;
-  pdp_t                        enq_tail;
-  pd_cnt_t                     deq_n;
-  pdp_t                        deq_head;
-  pdp_t                        deq_nhead;
-  logic                        q_link_re;
-  logic                        bypass;
-  logic                        enq_store;
-  qm_pkt_t                     enq_pkt;
+  qid_t                                       qe;
+  qid_t                                       qd;
+  pd_cnt_t                                    enq_n;
+  pdp_t                                       enq_tail;
+  pd_cnt_t                                    deq_n;
+  pdp_t                                       deq_head;
+  pdp_t                                       deq_nhead;
+  logic                                       q_link_re;
+  logic                                       bypass;
+  logic                                       enq_store;
+  qm_pkt_t                                    enq_pkt;
 
   // RAMs
-  logic                        ds_re;
-  pdp_t                        ds_raddr;
-  qm_pkt_t                     ds_rdata;
-  logic                        lk_re;
-  pdp_t                        lk_raddr;
-  pdp_t                        lk_rdata;
+  logic                                       ds_re;
+  pdp_t                                       ds_raddr;
+  qm_pkt_t                                    ds_rdata;
+  logic                                       lk_re;
+  pdp_t                                       lk_raddr;
+  pdp_t                                       lk_rdata;
 
   // Dequeue pipeline, stage 1
-  logic                        d1_vld_r;
-  logic                        d1_bypass_r;
-  port_t                       d1_port_r;
-  queue_t                      d1_queue_r;
-  qid_t                        d1_q_r;
-  pdp_t                        d1_pd_r;
-  qm_pkt_t                     d1_pkt_r;
-  qm_pkt_t                     d1_pkt;
-  deq_rsp_t                    rsp_r;
-  cnt_evt_t                    evt_enq_r;
-  cnt_evt_t                    evt_deq_r;
+  logic                                       d1_vld_r;
+  logic                                       d1_bypass_r;
+  port_t                                      d1_port_r;
+  queue_t                                     d1_queue_r;
+  qid_t                                       d1_q_r;
+  pdp_t                                       d1_pd_r;
+  qm_pkt_t                                    d1_pkt_r;
+  qm_pkt_t                                    d1_pkt;
+  deq_rsp_t                                   rsp_r;
+  cnt_evt_t                                   evt_enq_r;
+  cnt_evt_t                                   evt_deq_r;
 
   // Table access
-  logic                        ta_pend_r;
+  logic                                       ta_pend_r;
   /* verilator lint_off UNUSEDSIGNAL */
   // The stored request's vld (the pending flag is kept apart), clr (no table here clears on
   // read) and wdata (both tables are read only) are not used.
-  ta_req_t                     ta_req_r;
+  ta_req_t                                    ta_req_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        ta_own;
-  logic                        ta_is_q;
-  logic                        ta_bad;
-  logic                        ta_serve;
-  logic                        ta_pd_rd;
-  qid_t                        ta_q;
-  logic                        a1_vld_r;
-  logic         [TA_TAG_W-1:0] a1_tag_r;
-  logic                        a1_err_r;
-  logic                        a1_pd_r;
-  qm_ta_queue_t                a1_queue_r;
-  qm_ta_queue_t                ta_queue;
-  ta_rsp_t                     ta_rsp_r;
-  qm_ta_pd_t                   ta_pd;
+  logic                                       ta_own;
+  logic                                       ta_is_q;
+  logic                                       ta_bad;
+  logic                                       ta_serve;
+  logic                                       ta_pd_rd;
+  logic         [$clog2(TA_CLAIM_WAIT+1)-1:0] ta_wait_r;
+  logic                                       ta_held_r;
+  logic                                       deq_hold_r;
+  qid_t                                       ta_q;
+  logic                                       a1_vld_r;
+  logic         [               TA_TAG_W-1:0] a1_tag_r;
+  logic                                       a1_err_r;
+  logic                                       a1_pd_r;
+  qm_ta_queue_t                               a1_queue_r;
+  qm_ta_queue_t                               ta_queue;
+  ta_rsp_t                                    ta_rsp_r;
+  qm_ta_pd_t                                  ta_pd;
 
   // ---------------------------------------------------------------------------------------
   // Descriptor free list
@@ -186,6 +197,8 @@ module ita_qm
       .i_dec_q     (d1_q_r),
       .i_dec_ncells(d1_pkt.ncells),
       .o_q_pkts    (o_q_pkts),
+      .o_q_cells   (o_q_cells),
+      .o_port_cells(o_port_cells),
       .i_ta_q      (ta_q),
       .o_ta_entry  (ta_queue)
   );
@@ -299,7 +312,31 @@ module ita_qm
       (32'(ta_req_r.index) >= CFG.NPDS));
   assign ta_q = (ta_is_q && !ta_bad) ? qid_t'(ta_req_r.index) : '0;
   assign ta_pd_rd = ta_pend_r && !ta_is_q && !ta_bad && !i_deq.vld;
-  assign ta_serve = ta_pend_r && (ta_bad || ta_is_q || ta_pd_rd);
+
+  // A descriptor read that waited TA_CLAIM_WAIT cycles asks the scheduler for one cycle
+  // without a dequeue (once per access).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ta_wait_r  <= '0;
+      ta_held_r  <= 1'b0;
+      deq_hold_r <= 1'b0;
+    end else begin
+      deq_hold_r <= 1'b0;
+      if (ta_own) begin
+        ta_wait_r <= '0;
+        ta_held_r <= 1'b0;
+      end else if (ta_pend_r && !ta_serve) begin
+        if (32'(ta_wait_r) < TA_CLAIM_WAIT) begin
+          ta_wait_r <= ta_wait_r + 1'b1;
+        end else if (!ta_held_r) begin
+          ta_held_r  <= 1'b1;
+          deq_hold_r <= 1'b1;
+        end
+      end
+    end
+  end
+  assign o_deq_hold = deq_hold_r;
+  assign ta_serve   = ta_pend_r && (ta_bad || ta_is_q || ta_pd_rd);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -371,9 +408,8 @@ module ita_qm
       i_deq.vld |-> (32'(i_deq.port) <= CFG.NPORTS) && (32'(i_deq.queue) < CFG.NQUEUES))
   else $error("ita_qm: dequeue from port %0d queue %0d out of range", i_deq.port, i_deq.queue);
   a_enq_cells :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enq.vld |-> (i_enq.pkt.ncells != '0) && !i_enq.pkt.mcast)
-  else $error("ita_qm: enqueue of a packet without cells, or a multicast one");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enq.vld |-> (i_enq.pkt.ncells != '0))
+  else $error("ita_qm: enqueue of a packet without cells");
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fl_count) <= CFG.NPDS)
   else $error("ita_qm: free descriptor count above the pool size");

@@ -22,9 +22,6 @@ package ita_qm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Cells held by one queue, 0..MAX_CELLS.
-  typedef logic [CELL_W:0] cell_cnt_t;
-
   // Table TBL_QM_QUEUE (index = global queue id), read only. Pointers are valid where the
   // queue holds packets: head from 1 packet, next of head from 2, tail from 1.
   //   bits 13:0   head descriptor

@@ -43,8 +43,10 @@ module ita_qm_queues
     input  logic                                 i_dec_vld,
     input  qid_t                                 i_dec_q,
     input  logic         [           CELL_W-1:0] i_dec_ncells,
-    // Status
+    // Status: packets per queue, cells per queue and per port
     output pd_cnt_t      [total_queues(CFG)-1:0] o_q_pkts,
+    output cell_cnt_t    [total_queues(CFG)-1:0] o_q_cells,
+    output cell_cnt_t    [   all_ports(CFG)-1:0] o_port_cells,
     // Table read
     input  qid_t                                 i_ta_q,
     output qm_ta_queue_t                         o_ta_entry
@@ -53,6 +55,8 @@ module ita_qm_queues
   localparam int unsigned TQ = total_queues(CFG);
   localparam int unsigned PDW = pdp_w(CFG);
   localparam int unsigned QIW = $clog2(TQ);  // index bits of the queue arrays
+  localparam int unsigned NPA = all_ports(CFG);
+  localparam int unsigned QSW = qsel_w(CFG);  // queue bits of a global queue id
 
   if (!cfg_check(CFG) || (PDW > PD_W)) begin : g_cfg_error
     $error("ita_qm_queues: configuration not supported");
@@ -61,25 +65,26 @@ module ita_qm_queues
   typedef logic [PDW-1:0] pdp_t;
 
   // Per-queue state, packed so that it is plainly flops.
-  pdp_t      [TQ-1:0] head_r;
-  pdp_t      [TQ-1:0] nhead_r;
-  pdp_t      [TQ-1:0] tail_r;
-  pd_cnt_t   [TQ-1:0] pkts_r;
-  cell_cnt_t [TQ-1:0] cells_r;
-  pdp_t      [TQ-1:0] head_nxt_a;
-  pdp_t      [TQ-1:0] nhead_nxt_a;
-  pdp_t      [TQ-1:0] tail_nxt_a;
-  pd_cnt_t   [TQ-1:0] pkts_nxt_a;
-  cell_cnt_t [TQ-1:0] cells_nxt_a;
-  logic      [TQ-1:0] head_we;  // the queue's head changes this cycle
-  logic      [TQ-1:0] nhead_we;  // ... its descriptor after the head
-  logic      [TQ-1:0] tail_we;  // ... its tail
-  logic      [TQ-1:0] enq_hit;  // enqueue to the queue this cycle
-  logic      [TQ-1:0] deq_hit;  // dequeue from the queue this cycle
-  logic      [TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue last cycle
-  pdp_t               deq_nhead_sel;
-  logic               pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
-  qid_t               pend_q_r;
+  pdp_t      [ TQ-1:0] head_r;
+  pdp_t      [ TQ-1:0] nhead_r;
+  pdp_t      [ TQ-1:0] tail_r;
+  pd_cnt_t   [ TQ-1:0] pkts_r;
+  cell_cnt_t [ TQ-1:0] cells_r;
+  pdp_t      [ TQ-1:0] head_nxt_a;
+  pdp_t      [ TQ-1:0] nhead_nxt_a;
+  pdp_t      [ TQ-1:0] tail_nxt_a;
+  pd_cnt_t   [ TQ-1:0] pkts_nxt_a;
+  cell_cnt_t [ TQ-1:0] cells_nxt_a;
+  logic      [ TQ-1:0] head_we;  // the queue's head changes this cycle
+  logic      [ TQ-1:0] nhead_we;  // ... its descriptor after the head
+  logic      [ TQ-1:0] tail_we;  // ... its tail
+  logic      [ TQ-1:0] enq_hit;  // enqueue to the queue this cycle
+  logic      [ TQ-1:0] deq_hit;  // dequeue from the queue this cycle
+  logic      [ TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue last cycle
+  cell_cnt_t [NPA-1:0] pcells_r;
+  pdp_t                deq_nhead_sel;
+  logic                pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
+  qid_t                pend_q_r;
 
   assign o_enq_n = pkts_r[i_enq_q[QIW-1:0]];
   assign o_enq_tail = tail_r[i_enq_q[QIW-1:0]];
@@ -173,6 +178,33 @@ module ita_qm_queues
     assign dec_hit[q] = dec;
 
     assign o_q_pkts[q] = pkts_r[q];
+    assign o_q_cells[q] = cells_r[q];
+  end
+
+  // Cells per port: the same updates, summed over the port's queues (the global queue id's
+  // high bits are the port).
+  for (genvar p = 0; p < NPA; p++) begin : g_p
+    logic e;
+    logic dec;
+
+    assign e   = i_enq_go && (32'(i_enq_q >> QSW) == p);
+    assign dec = i_dec_vld && (32'(i_dec_q >> QSW) == p);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pcells_r[p] <= '0;
+      end else if (e || dec) begin
+        pcells_r[p] <= pcells_r[p] + (e ? cell_cnt_t'(i_enq_ncells) : '0) -
+            (dec ? cell_cnt_t'(i_dec_ncells) : '0);
+      end
+    end
+
+    assign o_port_cells[p] = pcells_r[p];
+
+    a_port_cells_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        e |-> (33'(pcells_r[p]) + 33'(i_enq_ncells) < 33'(1) << (CELL_W + 1)))
+    else $error("ita_qm_queues: cell count of port %0d wraps", p);
   end
 
   always_ff @(posedge i_clk) begin
@@ -229,9 +261,12 @@ module ita_qm_queues
     a_pkts_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pkts_r[q]) <= CFG.NPDS)
     else $error("ita_qm_queues: queue %0d holds more packets than descriptors", q);
+    // Copies of one multicast frame in one queue count its cells once each, so a queue may
+    // hold more cells than the buffer; the count must not wrap.
     a_cells_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cells_r[q]) <= CFG.NCELLS)
-    else $error("ita_qm_queues: queue %0d holds more cells than the buffer", q);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        enq_hit[q] |-> (33'(cells_r[q]) + 33'(i_enq_ncells) < 33'(1) << (CELL_W + 1)))
+    else $error("ita_qm_queues: cell count of queue %0d wraps", q);
     // An empty queue holds no cells once its last dequeue has been counted.
     a_cells_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,5 +1,5 @@
 // ita_unit_bm: synthesis and timing top of the buffer manager alone, in the Edge-switch
-// configuration (make synth-unit UNIT=bm).
+// configuration (make synth-unit UNIT=bm) or in Lab-min (make pnr).
 //
 // Function: instantiates ita_bm with CFG = CFG_EDGE; every port of the unit is a port of this
 // module, unchanged, so that the unit SDC puts its input and output delays on the unit's own
@@ -9,39 +9,51 @@ module ita_unit_bm
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 #(
-    localparam cfg_t CFG = CFG_EDGE
+    // LAB = 1: CFG = CFG_LAB instead (make pnr); set by the flow settings
+    parameter  bit   LAB = 1'b0,
+    localparam cfg_t CFG = LAB ? CFG_LAB : CFG_EDGE
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // Words from the parser
-    input  logic                          i_vld,
-    output logic                          o_rdy,
-    input  logic         [CFG.CORE_W-1:0] i_data,
-    input  core_ctl_t                     i_ctl,
+    input  logic                                 i_vld,
+    output logic                                 o_rdy,
+    input  logic         [       CFG.CORE_W-1:0] i_data,
+    input  core_ctl_t                            i_ctl,
     // Descriptors, credits
-    input  logic                          i_desc_vld,
-    input  pkt_desc_t                     i_desc,
-    output logic                          o_res_credit,
+    input  logic                                 i_desc_vld,
+    input  pkt_desc_t                            i_desc,
+    output logic                                 o_res_credit,
     // Queue manager
-    output enq_req_t                      o_enq,
-    input  pd_cnt_t                       i_pd_free,
+    output enq_req_t                             o_enq,
+    input  pd_cnt_t                              i_pd_free,
+    // Occupancy from the queue manager, buffer occupancy out
+    input  cell_cnt_t    [total_queues(CFG)-1:0] i_q_cells,
+    input  cell_cnt_t    [   all_ports(CFG)-1:0] i_port_cells,
+    output cell_cnt_t                            o_buf_used,
+    // Multicast replicator: frames with copies, copy requests and their results
+    output mc_frame_t                            o_mc_frm,
+    input  logic                                 i_mc_frm_rdy,
+    input  mc_copy_req_t                         i_mc_copy,
+    output logic                                 o_mc_copy_rdy,
+    output mc_copy_res_t                         o_mc_res,
     // Cell reads
-    input  cell_rd_req_t                  i_rd_req,
-    output cell_rd_rsp_t                  o_rd_rsp,
-    output logic         [CFG.CORE_W-1:0] o_rd_data,
-    output logic                          o_rd_hold,
+    input  cell_rd_req_t                         i_rd_req,
+    output cell_rd_rsp_t                         o_rd_rsp,
+    output logic         [       CFG.CORE_W-1:0] o_rd_data,
+    output logic                                 o_rd_hold,
     // Table access
-    input  ta_req_t                       i_ta_req,
-    output ta_rsp_t                       o_ta_rsp,
+    input  ta_req_t                              i_ta_req,
+    output ta_rsp_t                              o_ta_rsp,
     // Events
-    output cnt_evt_t                      o_evt_qdrop,
-    output cnt_evt_t                      o_evt_drop_core,
-    input  cnt_evt_t                      i_evt_drop_ped,
-    output logic                          o_evt_drop_ped_busy,
+    output cnt_evt_t                             o_evt_qdrop,
+    output cnt_evt_t                             o_evt_drop_core,
+    input  cnt_evt_t                             i_evt_drop_ped,
+    output logic                                 o_evt_drop_ped_busy,
     // Interrupt event pulses, init sweep
-    output logic                          o_irq_exhausted,
-    output logic                          o_irq_no_pd,
-    output logic                          o_init_done
+    output logic                                 o_irq_exhausted,
+    output logic                                 o_irq_no_pd,
+    output logic                                 o_init_done
 );
 
   ita_bm #(
@@ -58,6 +70,14 @@ module ita_unit_bm
       .o_res_credit       (o_res_credit),
       .o_enq              (o_enq),
       .i_pd_free          (i_pd_free),
+      .i_q_cells          (i_q_cells),
+      .i_port_cells       (i_port_cells),
+      .o_buf_used         (o_buf_used),
+      .o_mc_frm           (o_mc_frm),
+      .i_mc_frm_rdy       (i_mc_frm_rdy),
+      .i_mc_copy          (i_mc_copy),
+      .o_mc_copy_rdy      (o_mc_copy_rdy),
+      .o_mc_res           (o_mc_res),
       .i_rd_req           (i_rd_req),
       .o_rd_rsp           (o_rd_rsp),
       .o_rd_data          (o_rd_data),

@@ -1,0 +1,3 @@
+ita_mcr_pkg.sv
+ita_mcr_expand.sv
+ita_mcr.sv
