@@ -1,5 +1,5 @@
 // ita_unit_sch: synthesis and timing top of the egress scheduler alone, in the Edge-switch
-// configuration (make synth-unit UNIT=sch).
+// configuration (make synth-unit UNIT=sch) or in Lab-min (make pnr).
 //
 // Function: instantiates ita_sch with CFG = CFG_EDGE; every port of the unit is a port of
 // this module, unchanged, so that the unit SDC puts its input and output delays on the
@@ -9,7 +9,9 @@ module ita_unit_sch
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 #(
-    localparam cfg_t        CFG = CFG_EDGE,
+    // LAB = 1: CFG = CFG_LAB instead (make pnr); set by the flow settings
+    parameter  bit          LAB = 1'b0,
+    localparam cfg_t        CFG = LAB ? CFG_LAB : CFG_EDGE,
     localparam int unsigned NP  = all_ports(CFG),
     localparam int unsigned NQ  = total_queues(CFG)
 ) (
@@ -17,6 +19,9 @@ module ita_unit_sch
     input  logic                          i_rst_n,
     // Queue occupancy, per global queue id
     input  ita_sch_pkg::q_pkts_t [NQ-1:0] i_q_pkts,
+    // Dequeue response of the queue manager (frame length for the charges) and its hold
+    input  deq_rsp_t                      i_deq_rsp,
+    input  logic                          i_deq_hold,
     // Credits and pause per port
     input  logic                 [NP-1:0] i_credit_ret,
     input  logic                 [NP-1:0] i_pause,
@@ -28,11 +33,14 @@ module ita_unit_sch
 );
 
   ita_sch #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .DEQ_LAT(ita_qm_pkg::QM_DEQ_LAT)
   ) u_sch (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_q_pkts    (i_q_pkts),
+      .i_deq_rsp   (i_deq_rsp),
+      .i_deq_hold  (i_deq_hold),
       .i_credit_ret(i_credit_ret),
       .i_pause     (i_pause),
       .o_deq_req   (o_deq_req),
