@@ -1,17 +1,20 @@
-// ita_ped: packet editor and dispatcher, dispatcher path (the editor stages come later).
+// ita_ped: packet editor and dispatcher.
 //
 // Function: dequeue responses go into per-port read contexts (ita_ped_rdctx); a round robin
 // over the contexts that can read (pointer known, egress FIFO credit held) issues at most one
-// cell read per cycle to BM; the words that come back, BM_RD_LAT cycles later, pass the
-// editor stage boundary (ita_ped_edit) and the dispatcher (ita_ped_disp) into the port's
+// cell read (or a bubble slot, no read) per cycle to BM; the read tag pipeline reads the
+// next hop's rewrite half (TBL_PED_NHOP) for a routed frame's first read and forms the
+// frame's edit plan (its bubble count goes back to the context); the words that come back,
+// BM_RD_LAT cycles later, pass the editor (ita_ped_edit) and the dispatcher (ita_ped_disp) into the port's
 // egress path (ita_ped_eport): core-side FIFO, gearbox, transmit FIFO into tx_clk and the
 // AXI4-Stream master; the CPU port's path ends in ctrl_clk as the trap stream with the trap
 // header in front of each frame. Unicast cells are freed by BM on their last read. Frames for
 // a disabled port are read and discarded and counted as DROP_TX_DISABLED.
 // Latency (idle, cycles): dequeue response to read request 1 (loaded and granted in the
-// response cycle, request register), read request to data BM_RD_LAT, editor stage 1,
-// dispatcher 1: the first word's write strobe into the egress FIFO is 3 + BM_RD_LAT cycles
-// after the dequeue response (6 with BM_RD_LAT = 3).
+// response cycle, request register), read request to data BM_RD_LAT, editor 3, dispatcher
+// 1: the first word's write strobe into the egress FIFO is 5 + BM_RD_LAT cycles after the
+// dequeue response (8 with BM_RD_LAT = 3), plus the distance to the second read for a frame
+// whose output is delayed by one word.
 // Handshakes: no ready towards QM (the scheduler's credits bound the descriptors) or BM (one
 // read per cycle at most); BM's i_rd_hold: no read granted in that cycle, none on o_rd_req
 // the next; tready back-pressure on every egress stream; o_evt_drop held while busy.
@@ -48,6 +51,10 @@ module ita_ped
     input  logic                                i_rd_hold,
     // Transmit enable per MAC port (CTL register)
     input  logic         [        NM-1:0]       i_tx_enable,
+    // Router MAC (CTL register, quasi-static)
+    input  mac_t                                i_router_mac,
+    // The next-hop table's reset sweep is done
+    output logic                                o_init_done,
     // Table access
     input  ta_req_t                             i_ta_req,
     output ta_rsp_t                             o_ta_rsp,
@@ -87,8 +94,9 @@ module ita_ped
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_ped: configuration CFG fails cfg_check");
   end
-  if (BM_RD_LAT < 1 || BM_RD_LAT > 8) begin : g_lat_error
-    $error("ita_ped: BM_RD_LAT must be 1 to 8");
+  // The next-hop read and the plan take read tag stages 0 and 1 (the plan is in stage 2).
+  if (BM_RD_LAT < 2 || BM_RD_LAT > 8) begin : g_lat_error
+    $error("ita_ped: BM_RD_LAT must be 2 to 8");
   end
   if (words_per_cell(CFG) > 4) begin : g_wpc_error
     $error("ita_ped: at most four core words per cell (cell_rd_req_t.word)");
@@ -115,6 +123,8 @@ module ita_ped
   logic                       gnt_vld;
   logic        [ NP-1:0]      nxt_arrive;
   ped_rd_tag_t                tag_q      [LAT+1];  // tag_q[k]: tag of the read issued k cycles ago
+  ped_plan_t                  plan_q     [LAT+1];  // plan_q[k], k >= 2: plan with a first read
+  logic        [ NP-1:0]      plan_vld;
 
   for (genvar p = 0; p < NP; p++) begin : g_ctx
     logic tx_en;
@@ -144,11 +154,16 @@ module ita_ped
         .o_tag       (req_tag[p]),
         .i_gnt       (gnt[p]),
         .i_nxt_arrive(nxt_arrive[p]),
-        .i_nxt_ptr   (i_rd_rsp.next)
+        .i_nxt_ptr   (i_rd_rsp.next),
+        .i_plan_vld  (plan_vld[p]),
+        .i_plan_bub  (plan_q[2].bubbles)
     );
 
     assign nxt_arrive[p] = tag_q[LAT].w.vld && tag_q[LAT].want_next &&
                            (tag_q[LAT].w.port == port_t'(p));
+    // The plan of a frame that is sent goes back to its context with the first read.
+    assign plan_vld[p] = tag_q[2].w.vld && tag_q[2].w.sop && !tag_q[2].w.discard &&
+                         (tag_q[2].w.port == port_t'(p));
   end
 
   // -----------------------------------------------------------------------------------------
@@ -156,9 +171,18 @@ module ita_ped
   // cycle of BM's read hold no context takes part: nothing is granted, so o_rd_req carries no
   // read in the next cycle, and the round robin keeps its turn.
   // -----------------------------------------------------------------------------------------
+  // A table read of the next-hop RAM that has waited its claim time keeps every frame's first
+  // read out of one cycle's arbitration (reads inside frames go on), so that the next-hop
+  // read port is free in the following cycle.
   logic [NP-1:0] arb_req;
+  logic [NP-1:0] first_req;
+  logic          ta_claim;
 
-  assign arb_req = i_rd_hold ? '0 : req;
+  for (genvar p = 0; p < NP; p++) begin : g_first
+    assign first_req[p] = req_tag[p].w.sop && !req_tag[p].w.bubble;
+  end
+
+  assign arb_req = i_rd_hold ? '0 : (ta_claim ? (req & ~first_req) : req);
 
   ita_rr_arb #(
       .N (NP),
@@ -190,8 +214,12 @@ module ita_ped
         sel_tag          = sel_tag | req_tag[p];
       end
     end
-    sel_req.vld  = gnt_vld;
-    sel_req.port = port_t'(gnt_idx);
+    // A bubble is a slot without a read; a multicast copy's final read dereferences the
+    // frame's head cell.
+    sel_req.vld   = gnt_vld && !sel_tag.w.bubble;
+    sel_req.port  = port_t'(gnt_idx);
+    sel_req.deref = sel_req.last && sel_tag.w.pkt.mcast && !sel_tag.w.bubble;
+    sel_req.head  = sel_req.deref ? sel_tag.w.pkt.head : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -200,25 +228,30 @@ module ita_ped
       tag_q[0].w.vld <= 1'b0;
     end else begin
       rd_req_r.vld   <= sel_req.vld;
-      tag_q[0].w.vld <= sel_req.vld;
+      tag_q[0].w.vld <= gnt_vld;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (gnt_vld) begin
-      rd_req_r.port      <= sel_req.port;
-      rd_req_r.cell_ptr  <= sel_req.cell_ptr;
-      rd_req_r.word      <= sel_req.word;
-      rd_req_r.free      <= sel_req.free;
-      rd_req_r.last      <= sel_req.last;
-      tag_q[0].w.bad     <= 1'b0;
-      tag_q[0].w.port    <= sel_tag.w.port;
-      tag_q[0].w.sop     <= sel_tag.w.sop;
-      tag_q[0].w.eop     <= sel_tag.w.eop;
-      tag_q[0].w.discard <= sel_tag.w.discard;
-      tag_q[0].w.last_b  <= sel_tag.w.last_b;
-      tag_q[0].w.pkt     <= sel_tag.w.pkt;
-      tag_q[0].want_next <= sel_tag.want_next;
+      rd_req_r.port       <= sel_req.port;
+      rd_req_r.cell_ptr   <= sel_req.cell_ptr;
+      rd_req_r.word       <= sel_req.word;
+      rd_req_r.free       <= sel_req.free;
+      rd_req_r.last       <= sel_req.last;
+      rd_req_r.deref      <= sel_req.deref;
+      rd_req_r.head       <= sel_req.head;
+      tag_q[0].w.bad      <= 1'b0;
+      tag_q[0].w.port     <= sel_tag.w.port;
+      tag_q[0].w.bubble   <= sel_tag.w.bubble;
+      tag_q[0].w.bub_last <= sel_tag.w.bub_last;
+      tag_q[0].w.olen     <= '0;
+      tag_q[0].w.sop      <= sel_tag.w.sop;
+      tag_q[0].w.eop      <= sel_tag.w.eop;
+      tag_q[0].w.discard  <= sel_tag.w.discard;
+      tag_q[0].w.last_b   <= sel_tag.w.last_b;
+      tag_q[0].w.pkt      <= sel_tag.w.pkt;
+      tag_q[0].want_next  <= sel_tag.want_next;
     end
   end
 
@@ -238,14 +271,140 @@ module ita_ped
     // request path, which has the whole cycle for the arbitration.
     always_ff @(posedge i_clk) begin
       if (tag_q[k-1].w.vld) begin
-        tag_q[k].w.port    <= tag_q[k-1].w.port;
-        tag_q[k].w.sop     <= tag_q[k-1].w.sop;
-        tag_q[k].w.eop     <= tag_q[k-1].w.eop;
-        tag_q[k].w.discard <= tag_q[k-1].w.discard;
-        tag_q[k].w.bad     <= (k == 1) ? desc_bad(tag_q[k-1].w.pkt) : tag_q[k-1].w.bad;
-        tag_q[k].w.last_b  <= tag_q[k-1].w.last_b;
-        tag_q[k].w.pkt     <= tag_q[k-1].w.pkt;
-        tag_q[k].want_next <= tag_q[k-1].want_next;
+        tag_q[k].w.port     <= tag_q[k-1].w.port;
+        tag_q[k].w.bubble   <= tag_q[k-1].w.bubble;
+        tag_q[k].w.bub_last <= tag_q[k-1].w.bub_last;
+        tag_q[k].w.olen     <= tag_q[k-1].w.olen;
+        tag_q[k].w.sop      <= tag_q[k-1].w.sop;
+        tag_q[k].w.eop      <= tag_q[k-1].w.eop;
+        tag_q[k].w.discard  <= tag_q[k-1].w.discard;
+        tag_q[k].w.bad      <= (k == 1) ? desc_bad(tag_q[k-1].w.pkt) : tag_q[k-1].w.bad;
+        tag_q[k].w.last_b   <= tag_q[k-1].w.last_b;
+        tag_q[k].w.pkt      <= tag_q[k-1].w.pkt;
+        tag_q[k].want_next  <= tag_q[k-1].want_next;
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Next-hop rewrite half (TBL_PED_NHOP): two RAMs, read in read tag stage 0 for a routed
+  // frame's first read (data in stage 1, where the edit plan is formed), or by a table read
+  // in a cycle without such a read; written by table access and by the reset sweep.
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned NH = CFG.NHOPS;
+  localparam int unsigned NHA = (NH > 1) ? $clog2(NH) : 1;
+  localparam port_t CPU = port_t'(cpu_port(CFG));
+
+  if (NH < 2 || NH > MAX_NHOPS || (1 << NHA) != NH) begin : g_nh_error
+    $error("ita_ped: NHOPS must be a power of two from 2 to MAX_NHOPS");
+  end
+
+  logic                         nh_ed_re;  // the editor reads in this cycle
+  logic                         nh_re;
+  logic        [       NHA-1:0] nh_raddr;
+  ped_nh_mac_t                  nh_mac;
+  ped_nh_lbl_t                  nh_lbl;
+  logic                         nh_mac_we;
+  logic                         nh_lbl_we;
+  logic        [       NHA-1:0] nh_waddr;
+  logic        [  NH_MAC_W-1:0] nh_mac_wdata;
+  logic        [  NH_LBL_W-1:0] nh_lbl_wdata;
+  logic        [         NHA:0] sweep_r;  // next entry of the reset sweep; NH when done
+  logic                         sweeping;
+  // Table read waiting for the read port
+  logic                         ta_pend_r;
+  logic        [  TA_TAG_W-1:0] ta_tag_r;
+  logic                         ta_half_r;
+  logic        [       NHA-1:0] ta_idx_r;
+  logic        [           4:0] ta_wait_r;
+  logic                         ta_rd_go;  // the table read takes the read port now
+  logic                         ta_rd_q;  // ... it did in the previous cycle
+  logic                         ta_rd_half_q;
+  logic        [  TA_TAG_W-1:0] ta_rd_tag_q;
+  // Table request decode
+  logic                         ta_hit;
+  logic                         ta_in_range;
+  logic        [TA_INDEX_W-1:0] ta_nh_index;
+
+  assign nh_ed_re = tag_q[0].w.vld && tag_q[0].w.sop && !tag_q[0].w.bubble &&
+                    !tag_q[0].w.discard && tag_q[0].w.pkt.rw.routed && (tag_q[0].w.port != CPU);
+  assign ta_rd_go = ta_pend_r && !nh_ed_re;
+  assign nh_re = nh_ed_re || ta_rd_go;
+  assign nh_raddr = nh_ed_re ? tag_q[0].w.pkt.rw.nhop[NHA-1:0] : ta_idx_r;
+  assign ta_claim = ta_pend_r && (ta_wait_r >= 5'(TA_CLAIM_WAIT)) && !ta_rd_go;
+
+  assign ta_hit = i_ta_req.vld && (i_ta_req.table_id == TBL_PED_NHOP);
+  assign ta_nh_index = i_ta_req.index >> 1;
+  assign ta_in_range = (ta_nh_index < TA_INDEX_W'(NH));
+  assign sweeping = (sweep_r != (NHA + 1)'(NH));
+
+  // Writes: the sweep after reset, then table writes in their request cycle (the write
+  // port has no other user).
+  always_comb begin
+    nh_waddr     = sweeping ? sweep_r[NHA-1:0] : ta_nh_index[NHA-1:0];
+    nh_mac_wdata = sweeping ? '0 : i_ta_req.wdata[NH_MAC_W-1:0];
+    nh_lbl_wdata = sweeping ? '0 : i_ta_req.wdata[NH_LBL_W-1:0];
+    nh_mac_we    = sweeping || (ta_hit && i_ta_req.wr && ta_in_range && !i_ta_req.index[0]);
+    nh_lbl_we    = sweeping || (ta_hit && i_ta_req.wr && ta_in_range && i_ta_req.index[0]);
+    // (a table access during the sweep is answered with err and has no effect)
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r <= '0;
+    end else if (sweeping) begin
+      sweep_r <= sweep_r + 1'b1;
+    end
+  end
+
+  assign o_init_done = !sweeping;
+
+  ita_ram_1r1w #(
+      .W(NH_MAC_W),
+      .D(NH)
+  ) u_nh_mac (
+      .i_clk  (i_clk),
+      .i_re   (nh_re),
+      .i_raddr(nh_raddr),
+      .o_rdata(nh_mac),
+      .i_we   (nh_mac_we),
+      .i_waddr(nh_waddr),
+      .i_wdata(nh_mac_wdata)
+  );
+
+  ita_ram_1r1w #(
+      .W(NH_LBL_W),
+      .D(NH)
+  ) u_nh_lbl (
+      .i_clk  (i_clk),
+      .i_re   (nh_re),
+      .i_raddr(nh_raddr),
+      .o_rdata(nh_lbl),
+      .i_we   (nh_lbl_we),
+      .i_waddr(nh_waddr),
+      .i_wdata(nh_lbl_wdata)
+  );
+
+  // Edit plan in read tag stage 1, carried with the first read from stage 2 on.
+  always_ff @(posedge i_clk) begin
+    if (tag_q[1].w.vld && tag_q[1].w.sop) begin
+      plan_q[2] <= edit_plan(
+          CFG,
+          tag_q[1].w.pkt,
+          tag_q[1].w.port == CPU,
+          tag_q[1].w.discard,
+          tag_q[1].w.bad,
+          tag_q[1].w.last_b,
+          nh_mac,
+          nh_lbl
+      );
+    end
+  end
+
+  for (genvar k = 3; k <= LAT; k++) begin : g_plan
+    always_ff @(posedge i_clk) begin
+      if (tag_q[k-1].w.vld && tag_q[k-1].w.sop) begin
+        plan_q[k] <= plan_q[k-1];
       end
     end
   end
@@ -259,7 +418,7 @@ module ita_ped
   len_t drop_len;
   logic [$clog2(DROP_EVT_SLOTS):0] drop_count;
 
-  assign drop_push = gnt_vld && sel_tag.w.discard && sel_tag.w.eop;
+  assign drop_push = gnt_vld && sel_tag.w.discard && sel_tag.w.eop && !sel_tag.w.bubble;
 
   ita_sync_fifo #(
       .W($bits(len_t)),
@@ -284,7 +443,7 @@ module ita_ped
   end
 
   // -----------------------------------------------------------------------------------------
-  // Editor stage boundary and dispatcher
+  // Editor and dispatcher
   // -----------------------------------------------------------------------------------------
   ped_word_t                    ed_w;
   logic        [CFG.CORE_W-1:0] ed_data;
@@ -294,15 +453,20 @@ module ita_ped
   logic                         hdr_vld;
   logic        [TRAP_HDR_W-1:0] hdr;
 
+  logic        [        NP-1:0] slot_ret;
+
   ita_ped_edit #(
       .CFG(CFG)
   ) u_edit (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_w    (tag_q[LAT].w),
-      .i_data (i_rd_data),
-      .o_w    (ed_w),
-      .o_data (ed_data)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_w         (tag_q[LAT].w),
+      .i_plan      (plan_q[LAT]),
+      .i_data      (i_rd_data),
+      .i_router_mac(i_router_mac),
+      .o_w         (ed_w),
+      .o_data      (ed_data),
+      .o_slot_ret  (slot_ret)
   );
 
   ita_ped_disp #(
@@ -338,6 +502,7 @@ module ita_ped
           .i_clk     (i_clk),
           .i_rst_n   (i_rst_n),
           .i_rd_take (rd_take[p]),
+          .i_slot_ret(slot_ret[p]),
           .o_eg_avail(eg_avail[p]),
           .i_wvalid  (eg_wvalid[p]),
           .i_wctl    (eg_wctl),
@@ -365,6 +530,7 @@ module ita_ped
           .i_clk     (i_clk),
           .i_rst_n   (i_rst_n),
           .i_rd_take (rd_take[p]),
+          .i_slot_ret(slot_ret[p]),
           .o_eg_avail(eg_avail[p]),
           .i_wvalid  (eg_wvalid[p]),
           .i_wctl    (eg_wctl),
@@ -406,20 +572,56 @@ module ita_ped
   assign o_irq_underrun = irq_underrun_r;
 
   // -----------------------------------------------------------------------------------------
-  // Table access: TBL_PED_NHOP (next hop, rewrite half) belongs to the editor, which is not
-  // in this release: requests are answered at once with an error
+  // Table access to TBL_PED_NHOP: index = next hop x 2 + half. A write is done in its
+  // request cycle and answered in the next; a read waits for the read port (claiming it
+  // after TA_CLAIM_WAIT cycles) and is answered 2 cycles after its read cycle. An index out
+  // of range is answered with err at once.
   // -----------------------------------------------------------------------------------------
   ta_rsp_t ta_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ta_pend_r <= 1'b0;
+      ta_wait_r <= '0;
+      ta_rd_q   <= 1'b0;
+    end else begin
+      ta_rd_q <= ta_rd_go;
+      if (ta_hit && !i_ta_req.wr && ta_in_range && !sweeping) begin
+        ta_pend_r <= 1'b1;
+        ta_wait_r <= '0;
+      end else if (ta_rd_go) begin
+        ta_pend_r <= 1'b0;
+      end else if (ta_pend_r && (ta_wait_r != '1)) begin
+        ta_wait_r <= ta_wait_r + 5'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ta_hit) begin
+      ta_tag_r  <= i_ta_req.tag;
+      ta_half_r <= i_ta_req.index[0];
+      ta_idx_r  <= ta_nh_index[NHA-1:0];
+    end
+    if (ta_rd_go) begin
+      ta_rd_half_q <= ta_half_r;
+      ta_rd_tag_q  <= ta_tag_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ta_rsp_r <= '0;
     end else begin
       ta_rsp_r <= '0;
-      if (i_ta_req.vld && (i_ta_req.table_id == TBL_PED_NHOP)) begin
+      if (ta_hit && (i_ta_req.wr || !ta_in_range || sweeping)) begin
         ta_rsp_r.vld <= 1'b1;
         ta_rsp_r.tag <= i_ta_req.tag;
-        ta_rsp_r.err <= 1'b1;
+        ta_rsp_r.err <= !ta_in_range || sweeping;
+      end else if (ta_rd_q) begin
+        ta_rsp_r.vld   <= 1'b1;
+        ta_rsp_r.tag   <= ta_rd_tag_q;
+        ta_rsp_r.rdata <= ta_rd_half_q ? TA_DATA_W'(nh_lbl) : TA_DATA_W'(nh_mac);
       end
     end
   end
@@ -427,15 +629,16 @@ module ita_ped
   assign o_ta_rsp = ta_rsp_r;
 
   logic unused_in;
-  assign unused_in = ^{i_ta_req.wr, i_ta_req.clr, i_ta_req.index, i_ta_req.wdata,
-                       i_deq_rsp.queue, i_rd_rsp.last, drop_count};
+  assign unused_in = ^{i_ta_req.clr, i_ta_req.index, i_ta_req.wdata, i_deq_rsp.queue,
+                       i_rd_rsp.last, drop_count};
 
   // -----------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------
   // BM answers every read exactly BM_RD_LAT cycles later, for the same port.
   a_rsp_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp.vld == tag_q[LAT].w.vld)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_rsp.vld == (tag_q[LAT].w.vld && !tag_q[LAT].w.bubble))
   else $error("ita_ped: cell read response out of step with the requests");
 
   a_rsp_port :
@@ -486,7 +689,7 @@ module ita_ped
     for (int unsigned p = 0; p < NP; p++) begin
       if (!i_rst_n || !req[p] || gnt[p]) begin
         wait_sh_r[p] <= '0;
-      end else if (!i_rd_hold) begin
+      end else if (!i_rd_hold && !ta_claim) begin
         wait_sh_r[p] <= wait_sh_r[p] + 8'd1;
       end
     end
@@ -505,9 +708,21 @@ module ita_ped
   for (genvar p = 0; p < NP; p++) begin : g_wait_check
     a_rd_wait_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req[p] && !gnt[p] && !i_rd_hold |-> (32'(wait_sh_r[p]) < NP - 1))
+        req[p] && !gnt[p] && !i_rd_hold && !ta_claim |-> (32'(wait_sh_r[p]) < NP - 1))
     else $error("ita_ped: read request of port %0d waited %0d cycles", p, wait_sh_r[p]);
   end
+
+  // A table read is served within its claim time and two cycles.
+  a_ta_read_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ta_pend_r |-> (ta_wait_r <= 5'(TA_CLAIM_WAIT + 2)))
+  else $error("ita_ped: next-hop table read waited %0d cycles", ta_wait_r);
+
+  // One table access at a time (the control unit's rule): a new one never meets a waiting
+  // read.
+  a_ta_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_hit |-> !ta_pend_r)
+  else $error("ita_ped: table access while a next-hop read waits");
 
   a_hold_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,7 +49,7 @@ module ita_ped_disp
     evt_nxt       = '0;
     evt_nxt.vld   = send && i_w.eop;
     evt_nxt.idx   = 8'(i_w.port);
-    evt_nxt.bytes = (i_w.port == CPU) ? (i_w.pkt.len + len_t'(TRAP_HDR_B)) : i_w.pkt.len;
+    evt_nxt.bytes = (i_w.port == CPU) ? (i_w.olen + len_t'(TRAP_HDR_B)) : i_w.olen;
   end
 
   always_ff @(posedge i_clk) begin
@@ -88,6 +88,10 @@ module ita_ped_disp
   assign o_hdr_vld = hdr_vld_r;
   assign o_hdr     = hdr_r;
   assign o_evt_tx  = evt_r;
+
+  // Slot marks of the read path end at the editor.
+  logic unused_w;
+  assign unused_w = ^{i_w.bubble, i_w.bub_last};
 
   a_wvalid_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wvalid))

@@ -1,60 +1,391 @@
-// ita_ped_edit: stage boundary of the packet editor, a pass-through register in this release.
+// ita_ped_edit: packet editor and realigning shifter.
 //
-// Function: takes the stage record of each word read from BM (port, frame marks, descriptor)
-// with its data and hands both on unchanged. The editor stages (MAC rewrite, VLAN push, pop
-// and rewrite, MPLS push, pop and swap, TTL and hop-limit decrement, incremental IPv4
-// checksum) and the realigning shifter take the place of this register; they keep its input
-// and output: one record per cycle in, one out, in order, fixed latency.
-// Latency: 1 cycle.
-// Handshakes: none (the read path has no back-pressure: credits were taken at the read).
+// Function: takes the words that BM returns (one per cycle, ports interleaved) and emits each
+// frame edited as its plan says (chapter "Packet editor and dispatcher", "Editor"): IP TTL or
+// hop-limit decrement with the RFC 1624 checksum update in place, the tail rotated by the
+// length change (4-byte units, log2 stages of 2-to-1 multiplexers over two pipeline stages),
+// merged per port with the previous rotated word(s), and the rebuilt header (ita_ped_hdr,
+// from the per-port header snapshot) laid over the bytes below p_out. A slot is a read or a
+// bubble; slot s emits output word s - dly. All state between two words of a frame is per
+// port, and each piece of it is read and written in the one stage that uses it, so the words
+// of one port pass it in order whatever lies between them.
+// Latency: 3 cycles (A: plan, slot count, snapshot; B: IP edits, first rotator stages,
+// rebuilt header; C: last rotator stages, merge, overlay; output registered).
+// Handshakes: none: one slot in per cycle, at most one word out per cycle. o_slot_ret[p]
+// pulses for a slot of port p that writes no word (its egress credit goes back).
 module ita_ped_edit
   import ita_cfg_pkg::*;
   import ita_pkg::*;
   import ita_ped_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_EDGE
+    parameter cfg_t CFG = CFG_EDGE,
+    localparam int unsigned NP = all_ports(CFG)
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
-    // Word read from BM
+    // Slot from the read tag pipeline with BM's word (i_plan valid with a first word)
     input  ped_word_t                  i_w,
+    input  ped_plan_t                  i_plan,
     input  logic      [CFG.CORE_W-1:0] i_data,
-    // Word to the dispatcher
+    // Router MAC (quasi-static)
+    input  mac_t                       i_router_mac,
+    // Word to the dispatcher (o_w.vld: a word is written), credit of a slot without a word
     output ped_word_t                  o_w,
-    output logic      [CFG.CORE_W-1:0] o_data
+    output logic      [CFG.CORE_W-1:0] o_data,
+    output logic      [        NP-1:0] o_slot_ret
 );
 
-  logic                       vld_r;
-  ped_word_t                  w_r;
-  logic      [CFG.CORE_W-1:0] data_r;
+  localparam int unsigned CB = core_bytes(CFG);
+  localparam int unsigned LCB = $clog2(CB);
+  localparam int unsigned CBU = CB / TAG_B;  // 4-byte units in a word
+  localparam int unsigned RB = $clog2(CBU);  // rotator stages
+  localparam int unsigned RB_A = (RB > 2) ? 2 : RB;  // rotator stages in stage B
+  localparam bit PREV2 = (CB < HDR_SNAP_B);  // merge may need the word before the previous
+  localparam int unsigned SW = 3;  // slot count, saturating
+  localparam int unsigned UW = 32;  // bits of a 4-byte unit
+  localparam int unsigned PIW = $clog2(NP);  // port index into the per-port state
+
+  if (CB < 16 || CB > MAX_CORE_B) begin : g_cb_error
+    $error("ita_ped_edit: core word of 16 to 64 bytes");
+  end
+  if (CB < EDIT_GROW_B || CB < EDIT_SHRINK_B) begin : g_grow_error
+    $error("ita_ped_edit: the length change must fit one core word");
+  end
+
+  typedef logic [CFG.CORE_W-1:0] word_t;
+  typedef logic [SW-1:0] slot_t;
+
+  // Rotation towards higher byte positions by 2^b units when bit b of amt is set.
+  function automatic word_t rot_stages(word_t w, logic [3:0] amt, int unsigned lo, int unsigned hi);
+    word_t r;
+    r = w;
+    for (int unsigned b = lo; b < hi; b++) begin
+      if (amt[b]) begin
+        r = (r << (UW * (1 << b))) | (r >> (CFG.CORE_W - UW * (1 << b)));
+      end
+    end
+    return r;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Stage A: plan per port, slot count, header snapshot
+  // -----------------------------------------------------------------------------------------
+  ped_plan_t                    plan_r                                        [NP];
+  slot_t                        slot_r                                        [NP];
+  logic      [8*HDR_SNAP_B-1:0] snap_r                                        [NP];
+  slot_t                        s_in;
+  logic      [         PIW-1:0] pi_a;  // port of the slot arriving in stage A
+  logic                         a_vld_r;
+  ped_word_t                    a_w_r;
+  slot_t                        a_s_r;
+  word_t                        a_data_r;
+
+  assign pi_a = i_w.port[PIW-1:0];
+  assign s_in = i_w.sop ? '0 : ((slot_r[pi_a] == '1) ? '1 : slot_r[pi_a] + slot_t'(1));
+
+  // Positions of the IP fields in this word, from the frame's plan (the arriving one with a
+  // first word): TTL or hop limit at l3 + 8 or l3 + 7, IPv4 checksum at l3 + 10.
+  ped_plan_t           pl_a;
+  logic      [    8:0] wofs;  // frame offset of the word
+  logic      [    8:0] ttl_rel;
+  logic      [    8:0] cks_rel;
+  logic                ttl_hit;
+  logic                cks_hit;
+  logic                a_ttl_hit_r;
+  logic                a_cks_hit_r;
+  logic      [LCB-1:0] a_ttl_idx_r;
+  logic      [LCB-3:0] a_cks_idx_r;
+
+  assign pl_a    = i_w.sop ? i_plan : plan_r[pi_a];
+  assign wofs    = 9'(s_in) << LCB;
+  assign ttl_rel = 9'(pl_a.l3) + (pl_a.ip_v4 ? 9'd8 : 9'd7) - wofs;
+  assign cks_rel = 9'(pl_a.l3) + 9'd10 - wofs;
+  assign ttl_hit = pl_a.edit && pl_a.ip_dec && !i_w.bubble && (ttl_rel < 9'(CB));
+  assign cks_hit = pl_a.edit && pl_a.ip_dec && pl_a.ip_v4 && !i_w.bubble && (cks_rel < 9'(CB));
+
+  // Stage A reads only the IP fields of the plan; stage B reads the whole of it.
+  logic unused_pl_a;
+  assign unused_pl_a = ^{pl_a};
+
+  always_ff @(posedge i_clk) begin
+    if (i_w.vld) begin
+      slot_r[pi_a] <= s_in;
+      if (i_w.sop) begin
+        plan_r[pi_a] <= i_plan;
+      end
+    end
+  end
+
+  // The snapshot takes input bytes 0 to HDR_SNAP_B - 1 from the words that hold them.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned b = 0; b < HDR_SNAP_B; b++) begin
+      if (i_w.vld && !i_w.bubble && (s_in == slot_t'(b / CB))) begin
+        snap_r[pi_a][8*b+:8] <= i_data[8*(b%CB)+:8];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vld_r <= 1'b0;
+      a_vld_r <= 1'b0;
     end else begin
-      vld_r <= i_w.vld;
+      a_vld_r <= i_w.vld;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_w.vld) begin
-      w_r    <= i_w;
-      data_r <= i_data;
+      a_w_r       <= i_w;
+      a_s_r       <= s_in;
+      a_data_r    <= i_data;
+      a_ttl_hit_r <= ttl_hit;
+      a_cks_hit_r <= cks_hit;
+      a_ttl_idx_r <= ttl_rel[LCB-1:0];
+      a_cks_idx_r <= cks_rel[LCB-1:2];
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Stage B: IP edits, first rotator stages, rebuilt header, output marks
+  // -----------------------------------------------------------------------------------------
+  ped_plan_t pl;
+  logic [8*HDR_OUT_B-1:0] hdr;
+  logic ttl0_r[NP];  // the frame's TTL was 0 (checksum unchanged)
+  logic [CB-1:0] ttl_oh;
+  logic [CBU-1:0] cks_oh;
+  logic ttl_zero;
+  logic ttl_was0;
+  logic [15:0] hc;
+  logic [15:0] hc_new;
+  logic [16:0] hc_sum;
+  word_t ip_data;
+  word_t rot_a;
+  logic [SW:0] k_ext;  // output word index + 1 (0: the slot emits nothing)
+  logic wr;
+  logic osop;
+  logic olast;
+  logic [CB-1:0] hmask;
+  logic [8*CB-1:0] hchunk;
+
+  logic [PIW-1:0] pi_b;  // port of the slot in stage B
+
+  assign pi_b = a_w_r.port[PIW-1:0];
+  assign pl   = plan_r[pi_b];
+
+  ita_ped_hdr u_hdr (
+      .i_plan      (pl),
+      .i_snap      (snap_r[pi_b]),
+      .i_router_mac(i_router_mac),
+      .o_hdr       (hdr)
+  );
+
+  // TTL or hop limit, in place; the IPv4 checksum by RFC 1624 equation 3 with ~m + m' =
+  // 0xFEFF (TTL decremented by one): HC' = ~(~HC + 0xFEFF), end-around carry.
+  always_comb begin
+    ip_data  = a_data_r;
+    ttl_zero = 1'b0;
+    for (int unsigned b = 0; b < CB; b++) begin
+      ttl_oh[b] = a_ttl_hit_r && (a_ttl_idx_r == LCB'(b));
+      if (ttl_oh[b]) begin
+        ttl_zero = (a_data_r[8*b+:8] == 8'd0);
+        ip_data[8*b+:8] = (a_data_r[8*b+:8] == 8'd0) ? 8'd0 : a_data_r[8*b+:8] - 8'd1;
+      end
+    end
+    ttl_was0 = a_ttl_hit_r ? ttl_zero : ttl0_r[pi_b];
+    hc = '0;
+    for (int unsigned u = 0; u < CBU; u++) begin
+      cks_oh[u] = a_cks_hit_r && (a_cks_idx_r == (LCB - 2)'(u));
+      if (cks_oh[u]) begin
+        hc = {a_data_r[8*(4*u)+:8], a_data_r[8*(4*u+1)+:8]};
+      end
+    end
+    hc_sum = {1'b0, ~hc} + 17'h0_FEFF;
+    hc_new = ~(hc_sum[15:0] + 16'(hc_sum[16]));
+    for (int unsigned u = 0; u < CBU; u++) begin
+      if (cks_oh[u] && !ttl_was0) begin
+        ip_data[8*(4*u)+:8]   = hc_new[15:8];
+        ip_data[8*(4*u+1)+:8] = hc_new[7:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_vld_r && a_ttl_hit_r) begin
+      ttl0_r[pi_b] <= ttl_zero;
+    end
+  end
+
+  assign rot_a = rot_stages(ip_data, pl.rot, 0, RB_A);
+
+  // Output word index of the slot and its part of the rebuilt header.
+  always_comb begin
+    k_ext = (a_s_r >= slot_t'(pl.dly)) ? ((SW + 1)'(a_s_r) - (SW + 1)'(pl.dly) + 1'b1) : '0;
+    wr    = a_vld_r && !a_w_r.discard && (k_ext != '0);
+    osop  = (k_ext == (SW + 1)'(1));
+    olast = a_w_r.bubble ? a_w_r.bub_last : (a_w_r.eop && (pl.bubbles == 2'd0));
+    for (int unsigned j = 0; j < CB; j++) begin
+      hmask[j] = 1'b0;
+      hchunk[8*j+:8] = '0;
+      for (int unsigned k = 0; k * CB < HDR_OUT_B; k++) begin
+        if ((k_ext == (SW + 1)'(k + 1)) && (k * CB + j < HDR_OUT_B)) begin
+          hmask[j] = (6'(k * CB + j) < pl.p_out);
+          hchunk[8*j+:8] = hdr[8*(k*CB+j)+:8];
+        end
+      end
+    end
+  end
+
+  logic                 b_vld_r;
+  logic                 b_wr_r;
+  logic                 b_ret_r;
+  ped_word_t            b_w_r;
+  word_t                b_data_r;
+  logic      [  CB-1:0] b_hmask_r;
+  logic      [8*CB-1:0] b_hdr_r;
+  logic      [     3:0] b_rot_r;
+  logic      [     4:0] b_mask_u_r;
+  ped_msel_e            b_msel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_vld_r <= 1'b0;
+      b_wr_r  <= 1'b0;
+      b_ret_r <= 1'b0;
+    end else begin
+      b_vld_r <= a_vld_r && !a_w_r.discard;
+      b_wr_r  <= wr;
+      b_ret_r <= a_vld_r && !a_w_r.discard && !wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_vld_r) begin
+      b_w_r        <= a_w_r;
+      b_w_r.sop    <= osop;
+      b_w_r.eop    <= olast;
+      b_w_r.last_b <= pl.last_b;
+      b_w_r.olen   <= pl.olen;
+      b_data_r     <= rot_a;
+      b_hmask_r    <= hmask;
+      b_hdr_r      <= hchunk;
+      b_rot_r      <= pl.rot;
+      b_mask_u_r   <= pl.mask_u;
+      b_msel_r     <= pl.msel;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Stage C: last rotator stages, merge with the previous rotated words, header overlay
+  // -----------------------------------------------------------------------------------------
+  word_t prev_r[NP];
+  logic [PIW-1:0] pi_c;  // port of the slot in stage C
+  word_t prev2;
+  word_t cur;
+  word_t src_a;  // earlier word: units below mask_u
+  word_t src_b;  // later word
+  word_t merged;
+  word_t out_data;
+
+  assign pi_c = b_w_r.port[PIW-1:0];
+  assign cur  = rot_stages(b_data_r, b_rot_r, RB_A, RB);
+
+  if (PREV2) begin : g_prev2
+    word_t prev2_r[NP];
+
+    always_ff @(posedge i_clk) begin
+      if (b_vld_r) begin
+        prev2_r[pi_c] <= prev_r[pi_c];
+      end
+    end
+    assign prev2 = prev2_r[pi_c];
+  end else begin : g_no_prev2
+    assign prev2 = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_vld_r) begin
+      prev_r[pi_c] <= cur;
     end
   end
 
   always_comb begin
-    o_w     = w_r;
-    o_w.vld = vld_r;
+    case (b_msel_r)
+      MSEL_PREV2: begin
+        src_a = prev2;
+        src_b = prev_r[pi_c];
+      end
+      MSEL_CUR: begin
+        src_a = cur;
+        src_b = cur;
+      end
+      default: begin
+        src_a = prev_r[pi_c];
+        src_b = cur;
+      end
+    endcase
+    for (int unsigned u = 0; u < CBU; u++) begin
+      merged[UW*u+:UW] = (5'(u) < b_mask_u_r) ? src_a[UW*u+:UW] : src_b[UW*u+:UW];
+    end
+    for (int unsigned j = 0; j < CB; j++) begin
+      out_data[8*j+:8] = b_hmask_r[j] ? b_hdr_r[8*j+:8] : merged[8*j+:8];
+    end
   end
-  assign o_data = data_r;
 
-  a_vld_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> (o_w.vld == $past(
-      i_w.vld
-  )))
-  else $error("ita_ped_edit: record lost or duplicated");
+  logic               c_wr_r;
+  logic      [NP-1:0] c_ret_r;
+  ped_word_t          c_w_r;
+  word_t              c_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_wr_r  <= 1'b0;
+      c_ret_r <= '0;
+    end else begin
+      c_wr_r <= b_wr_r;
+      for (int unsigned p = 0; p < NP; p++) begin
+        c_ret_r[p] <= b_ret_r && (b_w_r.port == port_t'(p));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_wr_r) begin
+      c_w_r    <= b_w_r;
+      c_data_r <= out_data;
+    end
+  end
+
+  always_comb begin
+    o_w     = c_w_r;
+    o_w.vld = c_wr_r;
+  end
+  assign o_data     = c_data_r;
+  assign o_slot_ret = c_ret_r;
+
+  // -----------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------
+  a_port_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w.vld |-> (int'(i_w.port) < NP))
+  else $error("ita_ped_edit: slot for a port out of range");
+
+  // The word before the previous one is kept only where a delayed growth can happen.
+  a_msel_prev2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_vld_r |-> (PREV2 || (b_msel_r != MSEL_PREV2)))
+  else $error("ita_ped_edit: merge needs a word this configuration does not keep");
+
+  a_ret_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_slot_ret))
+  else $error("ita_ped_edit: more than one slot credit returned");
+
+  a_ret_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_slot_ret != '0) |-> !o_w.vld)
+  else $error("ita_ped_edit: slot credit returned with a word written");
+
+  // A bubble only follows its frame's final read (the plan counts it).
+  a_bubble_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w.vld && i_w.bubble |-> !i_w.sop)
+  else $error("ita_ped_edit: bubble marked as a frame's first slot");
 
 endmodule : ita_ped_edit

@@ -10,8 +10,9 @@
 // Latency: dispatcher write in cycle t, first beat into the transmit FIFO in t+2 (FIFO
 // read t+1, gearbox register), visible to the port clock 3 to 4 of its cycles after the
 // commit; o_pause 2 to 3 core cycles after i_tx_pause.
-// Credits: i_rd_take (a read for this port granted) takes one, the gearbox taking a word
-// returns one, so the core-side FIFO never overflows (asserted).
+// Credits: i_rd_take (a read or bubble for this port granted) takes one, the gearbox taking
+// a word returns one and so does the editor for a slot that writes no word (i_slot_ret), so
+// the core-side FIFO never overflows (asserted).
 module ita_ped_eport
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -25,6 +26,7 @@ module ita_ped_eport
     input  logic                         i_rst_n,
     // Read credits
     input  logic                         i_rd_take,
+    input  logic                         i_slot_ret,
     output logic                         o_eg_avail,
     // Dispatcher write
     input  logic                         i_wvalid,
@@ -78,17 +80,24 @@ module ita_ped_eport
       .o_count (eg_count)
   );
 
-  ita_credit_cnt #(
-      .MAX(EGW),
-      .CW ($clog2(EGW) + 1)
-  ) u_eg_credit (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_take (i_rd_take),
-      .i_give (eg_pop),
-      .o_avail(o_eg_avail),
-      .o_count(cred_count)
-  );
+  // Credit counter with two returns per cycle (gearbox, editor) and one take.
+  logic [$clog2(EGW):0] cred_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cred_r <= ($clog2(EGW) + 1)'(EGW);
+    end else begin
+      cred_r <= cred_r - ($clog2(EGW) + 1)'(i_rd_take) + ($clog2(EGW) + 1)'(eg_pop) +
+          ($clog2(EGW) + 1)'(i_slot_ret);
+    end
+  end
+
+  assign cred_count = cred_r;
+  assign o_eg_avail = (cred_r != '0);
+
+  a_no_take_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_take |-> o_eg_avail)
+  else $error("ita_ped_eport: read credit taken with none left");
 
   // -----------------------------------------------------------------------------------------
   // Trap header FIFO (CPU port)
@@ -265,7 +274,8 @@ module ita_ped_eport
       $error("ita_ped_eport: transmit FIFO smaller than twice the cut-through threshold");
     end
   end else begin : g_saf_check
-    if ((1 << TAW) * BEAT_B < CFG.MAX_FRAME_B + (IS_CPU ? TRAP_HDR_B : 0)) begin : g_aw_error
+    if ((1 << TAW) * BEAT_B < CFG.MAX_FRAME_B + (IS_CPU ? TRAP_HDR_B : EDIT_GROW_B))
+    begin : g_aw_error
       $error("ita_ped_eport: transmit FIFO smaller than the largest frame");
     end
   end

@@ -19,7 +19,7 @@ package ita_ped_pkg;
   localparam int unsigned PORT_BITS_PER_CYCLE = 40;
   // Cut-through start threshold in beats (two 64-byte cells), and the transmit FIFO then. The
   // second cell covers the worst-case spread of the cells' arrival (round robin wait, pointer
-  // loop, crossing jitter) and a realignment of up to one cell by the future shifter; the
+  // loop, crossing jitter) and the editor holding back one word (a frame that shrinks); the
   // FIFO holds two thresholds, so the core side keeps writing while the MAC starts.
   localparam int unsigned CT_START_BEATS = 16;
   localparam int unsigned CT_TX_AW = 5;
@@ -54,14 +54,19 @@ package ita_ped_pkg;
     return cell_period(c, rd_lat) * hold_gap * PORT_BITS_PER_CYCLE <= CELL_B * 8 * (hold_gap - 1);
   endfunction
 
+  // Length change of the editor: the range of the architecture chapter.
+  localparam int unsigned EDIT_GROW_B = 16;  // two tags and two labels pushed
+  localparam int unsigned EDIT_SHRINK_B = 12;  // two tags and one label popped
+
   // Address width of a port's transmit FIFO: cut-through CT_TX_AW; store-and-forward the
-  // largest frame, with the trap header on the CPU port.
+  // largest frame, with the editor's growth on a MAC port and the trap header on the CPU
+  // port (whose frames are not edited).
   function automatic int unsigned tx_aw(cfg_t c, int unsigned rd_lat, bit is_cpu);
     int unsigned beats;
     if (cut_through(c, rd_lat)) begin
       return CT_TX_AW;
     end
-    beats = (c.MAX_FRAME_B + (is_cpu ? TRAP_HDR_B : 0) + BEAT_B - 1) / BEAT_B;
+    beats = (c.MAX_FRAME_B + (is_cpu ? TRAP_HDR_B : EDIT_GROW_B) + BEAT_B - 1) / BEAT_B;
     return $clog2(beats);
   endfunction
 
@@ -71,13 +76,16 @@ package ita_ped_pkg;
   // -----------------------------------------------------------------------------------------
   typedef struct packed {
     logic      vld;
-    port_t     port;     // egress port (CPU port = NPORTS)
-    logic      sop;      // first word of the frame
-    logic      eop;      // last word of the frame
-    logic      discard;  // frame of a disabled port: read to free its cells, never sent
-    logic      bad;      // frame known bad: sent with tuser (abort) on its last beat
-    byte_idx_t last_b;   // bytes in the frame's last word minus one (used with eop)
-    qm_pkt_t   pkt;      // the frame's descriptor, on every word of the frame
+    port_t     port;      // egress port (CPU port = NPORTS)
+    logic      bubble;    // a slot without a BM read (the editor emits a held word in it)
+    logic      bub_last;  // bubble: the frame's last slot
+    logic      sop;       // first word of the frame
+    logic      eop;       // last word of the frame (the final read)
+    logic      discard;   // frame of a disabled port: read to free its cells, never sent
+    logic      bad;       // frame known bad: sent with tuser (abort) on its last beat
+    byte_idx_t last_b;    // bytes in the frame's last word minus one (used with eop)
+    len_t      olen;      // editor output: length of the edited frame
+    qm_pkt_t   pkt;       // the frame's descriptor, on every word of the frame
   } ped_word_t;
 
   // Side information of a cell read in flight, aligned with BM's response.
@@ -154,5 +162,254 @@ package ita_ped_pkg;
     end
     return k;
   endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Editor: next-hop rewrite half (TBL_PED_NHOP), edit plan
+  // -----------------------------------------------------------------------------------------
+  // Bytes of a frame the editor reads into its header snapshot (every input field it uses),
+  // and bytes of the rebuilt part it forms (at most 38, rounded up to 4-byte units).
+  localparam int unsigned HDR_SNAP_B = 32;
+  localparam int unsigned HDR_OUT_B = 40;
+  localparam int unsigned TAG_B = 4;  // a VLAN tag (TPID, TCI) or an MPLS label stack entry
+  localparam int unsigned ETH_MAC_B = 12;  // DA and SA
+
+  // Half 0 of an entry: table-access bits 47:0 dmac, 95:48 smac, 96 smac_router.
+  typedef struct packed {
+    logic smac_router;  // the source MAC is the router MAC
+    mac_t smac;
+    mac_t dmac;
+  } ped_nh_mac_t;
+
+  // Half 1 of an entry: bits 19:0 label0, 39:20 label1, 41:40 mpls_op, 42 push2, 45:43 tc,
+  // 46 tc_set, 54:47 ttl, 55 ttl_set, 67:56 evid, 68 evid_en, 69 evid_untag.
+  typedef struct packed {
+    logic        evid_untag;  // with evid_en: no outer tag on the routed frame
+    logic        evid_en;     // the next hop decides the routed frame's outer tag
+    vid_t        evid;
+    logic        ttl_set;     // pushed labels get ttl (else a copy, decremented)
+    logic [7:0]  ttl;
+    logic        tc_set;      // pushed or swapped labels get tc (else a copy)
+    logic [2:0]  tc;
+    logic        push2;       // push two labels
+    mpls_op_e    mpls_op;
+    logic [19:0] label1;      // second pushed label
+    logic [19:0] label0;      // swap label, outermost pushed label
+  } ped_nh_lbl_t;
+
+  localparam int unsigned NH_MAC_W = $bits(ped_nh_mac_t);
+  localparam int unsigned NH_LBL_W = $bits(ped_nh_lbl_t);
+
+  // Source of an output tag.
+  typedef enum logic [1:0] {
+    TSRC_N0 = 2'd0,  // pushed outer tag
+    TSRC_N1 = 2'd1,  // pushed inner tag
+    TSRC_T0 = 2'd2,  // input outer tag (VID rewritten or not)
+    TSRC_T1 = 2'd3   // input inner tag
+  } ped_tag_src_e;
+
+  // EtherType after the tags.
+  typedef enum logic [1:0] {
+    ETS_INPUT = 2'd0,  // the input's
+    ETS_MPLS  = 2'd1,  // 0x8847 (labels pushed on an unlabelled frame)
+    ETS_IPV4  = 2'd2,  // 0x0800 (bottom label popped)
+    ETS_IPV6  = 2'd3   // 0x86DD
+  } ped_et_sel_e;
+
+  // Merge sources of an output word: the earlier and the later input word of its bytes.
+  typedef enum logic [1:0] {
+    MSEL_PREV_CUR = 2'd0,  // previous word and this slot's word
+    MSEL_PREV2    = 2'd1,  // the word before the previous and the previous word
+    MSEL_CUR      = 2'd2   // this slot's word only (one-word frame that shrinks)
+  } ped_msel_e;
+
+  // Edit plan of one frame: decided from the descriptor and the next hop's rewrite half,
+  // without the frame's bytes (chapter "Packet editor and dispatcher", "Editor").
+  typedef struct packed {
+    logic               edit;      // the frame is edited (else an identity plan)
+    logic               routed;    // MAC rewrite from the next hop
+    ped_nh_mac_t        mac;
+    logic [1:0]         nt_in;     // input tags
+    logic [2:0]         nt_out;    // output tags, 0 to 4
+    ped_tag_src_e [3:0] tsrc;      // source of output tag u (u < nt_out)
+    logic               t0_rw;     // VID of the input outer tag rewritten to vid0
+    vid_t               vid0;
+    logic               t1_rw;     // VID of the input inner tag rewritten to vid1
+    vid_t               vid1;
+    logic [2:0]         pcp;       // PCP of pushed tags
+    ped_et_sel_e        et_sel;
+    logic [1:0]         n_lbl;     // labels in the rebuilt part (pushed, or the swapped one)
+    logic               lbl_swap;  // the rebuilt label is the swapped top label
+    logic               has_m;     // the input has a label stack
+    logic               ip;        // IPv4 or IPv6 present
+    logic               ip_v4;
+    ped_nh_lbl_t        lbl;
+    logic               ip_dec;    // TTL or hop-limit decrement (and IPv4 checksum)
+    hdr_off_t           l3;
+    logic [5:0]         p_out;     // bytes of the rebuilt part (0 when not edited)
+    logic               dly;       // output word k is emitted with slot k + 1
+    ped_msel_e          msel;
+    logic [3:0]         rot;       // rotation of the tail in 4-byte units (mod the word)
+    logic [4:0]         mask_u;    // 4-byte units of an output word from the earlier word
+    logic [1:0]         bubbles;   // slots after the final read
+    byte_idx_t          last_b;    // last byte of the edited frame's last word
+    len_t               olen;      // edited length
+  } ped_plan_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The plan. is_cpu: frame to the CPU port; disc: discarded frame; bad: known bad (both sent
+  // or dropped unedited); mac, lbl: the next hop's rewrite half (read when rw.routed).
+  function automatic ped_plan_t edit_plan(cfg_t c, qm_pkt_t p, logic is_cpu, logic disc, logic bad,
+                                          byte_idx_t walk_last_b, ped_nh_mac_t mac,
+                                          ped_nh_lbl_t lbl);
+    ped_plan_t       pl;
+    logic            has0;
+    logic            has1;
+    vlan_op_e        op0;
+    vlan_op_e        op1;
+    logic            push0;
+    logic            pop0;
+    logic            push1;
+    logic            pop1;
+    logic            keep0;
+    logic            keep1;
+    logic            bottom;
+    mpls_op_e        mop;
+    logic            m_push;
+    logic            m_swap;
+    logic            m_pop;
+    logic      [2:0] n;
+    int              p_out;
+    int              du;  // length change in 4-byte units
+    int              delta;
+    int              cb;
+    int              cbu;  // 4-byte units in a core word
+    int              lcb;
+    len_t            len1;
+    len_t            olen1;
+    logic      [8:0] nw_in;  // input words - 1
+    logic      [8:0] nw_out;  // output words - 1
+    logic      [2:0] bub;
+    logic            many;  // two or more input words
+
+    cb        = int'(core_bytes(c));
+    cbu       = cb / 4;
+    lcb       = $clog2(core_bytes(c));
+    pl        = '0;
+    pl.mac    = mac;
+    pl.lbl    = lbl;
+    pl.routed = p.rw.routed;
+    pl.l3     = p.off.l3;
+    has0      = p.present[HDR_VLAN0];
+    has1      = p.present[HDR_VLAN1] && has0;
+    pl.nt_in  = 2'(has0) + 2'(has1);
+    pl.ip_v4  = p.present[HDR_IPV4];
+    pl.ip     = p.present[HDR_IPV4] || p.present[HDR_IPV6];
+    pl.has_m  = p.present[HDR_MPLS0];
+    bottom    = !p.present[HDR_MPLS1];
+
+    // VLAN operations
+    if (p.rw.routed && lbl.evid_en) begin
+      op0 = has0 ? (lbl.evid_untag ? VOP_POP : VOP_REWRITE) :
+                   (lbl.evid_untag ? VOP_NONE : VOP_PUSH);
+      pl.vid0 = lbl.evid;
+    end else begin
+      op0 = p.rw.vlan_op;
+      pl.vid0 = p.rw.vlan_vid;
+    end
+    op1      = p.rw.vlan1_op;
+    pl.vid1  = p.rw.vlan1_vid;
+    pl.pcp   = p.rw.vlan_pcp;
+    push0    = (op0 == VOP_PUSH);
+    pop0     = (op0 == VOP_POP) && has0;
+    pl.t0_rw = (op0 == VOP_REWRITE) && has0;
+    push1    = (op1 == VOP_PUSH);
+    pop1     = (op1 == VOP_POP) && has1;
+    pl.t1_rw = (op1 == VOP_REWRITE) && has1;
+    keep0    = has0 && !pop0;
+    keep1    = has1 && !pop1;
+    n        = '0;
+    if (push0) begin
+      pl.tsrc[n[1:0]] = TSRC_N0;
+      n = n + 3'd1;
+      if (push1) begin
+        pl.tsrc[n[1:0]] = TSRC_N1;
+        n = n + 3'd1;
+      end
+      if (keep0) begin
+        pl.tsrc[n[1:0]] = TSRC_T0;
+        n = n + 3'd1;
+      end
+    end else begin
+      if (keep0) begin
+        pl.tsrc[n[1:0]] = TSRC_T0;
+        n = n + 3'd1;
+      end
+      if (push1) begin
+        pl.tsrc[n[1:0]] = TSRC_N1;
+        n = n + 3'd1;
+      end
+    end
+    if (keep1) begin
+      pl.tsrc[n[1:0]] = TSRC_T1;
+      n = n + 3'd1;
+    end
+    pl.nt_out = n;
+
+    // MPLS operation and EtherType
+    mop    = p.rw.routed ? lbl.mpls_op : MOP_NONE;
+    m_push = (mop == MOP_PUSH);
+    m_swap = (mop == MOP_SWAP) && pl.has_m;
+    m_pop  = (mop == MOP_POP) && pl.has_m && (!bottom || pl.ip);
+    pl.lbl_swap = m_swap;
+    pl.n_lbl = m_push ? (lbl.push2 ? 2'd2 : 2'd1) : (m_swap ? 2'd1 : 2'd0);
+    if (m_push && !pl.has_m) begin
+      pl.et_sel = ETS_MPLS;
+    end else if (m_pop && bottom) begin
+      pl.et_sel = pl.ip_v4 ? ETS_IPV4 : ETS_IPV6;
+    end else begin
+      pl.et_sel = ETS_INPUT;
+    end
+    pl.ip_dec = p.rw.routed && pl.ip && (!pl.has_m || (m_pop && bottom));
+
+    // Geometry, in 4-byte units where it can be (no divide on signals)
+    p_out = 14 + 4 * int'(pl.nt_out) + 4 * int'(pl.n_lbl);
+    pl.edit = !is_cpu && !disc && !bad &&
+              (p.rw.routed || push0 || pop0 || pl.t0_rw || push1 || pop1 || pl.t1_rw);
+    du = int'(pl.nt_out) + int'(pl.n_lbl) - int'(pl.nt_in) - ((m_swap || m_pop) ? 1 : 0);
+    if (!pl.edit) begin
+      du = 0;
+    end
+    delta    = 4 * du;
+    pl.p_out = pl.edit ? 6'(p_out) : 6'd0;
+    pl.olen  = len_t'(int'(p.len) + delta);
+    len1     = p.len - len_t'(1);
+    olen1    = pl.olen - len_t'(1);
+    nw_in    = 9'(len1 >> lcb);
+    nw_out   = 9'(olen1 >> lcb);
+    many     = (nw_in != '0);
+    // An output word needs the next input word: a shrink of a frame of several words; on a
+    // core word narrower than the snapshot, every edited frame (its rebuilt part needs input
+    // bytes of the second word before the first output word).
+    if (cb >= int'(HDR_SNAP_B)) begin
+      pl.dly = pl.edit && many && (delta < 0);
+    end else begin
+      pl.dly = pl.edit && many;
+    end
+    bub = 3'(nw_out - nw_in) + 3'(pl.dly);
+    pl.bubbles = pl.edit ? bub[1:0] : 2'd0;
+    pl.last_b = pl.edit ? (byte_idx_t'(olen1) & byte_idx_t'(cb - 1)) : walk_last_b;
+    // Rotation and merge: delta = q * CB + r; the earlier word gives the bytes below r.
+    if (du >= 0) begin
+      pl.mask_u = 5'(du);
+      pl.rot    = 4'(du) & 4'(cbu - 1);
+      pl.msel   = pl.dly ? MSEL_PREV2 : MSEL_PREV_CUR;
+    end else begin
+      pl.mask_u = 5'(cbu + du);
+      pl.rot    = 4'(cbu + du);
+      pl.msel   = pl.dly ? MSEL_PREV_CUR : MSEL_CUR;
+    end
+    return pl;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage : ita_ped_pkg

@@ -14,6 +14,9 @@
 // cycle and the registered walk state otherwise.
 // Pointer arrival: i_nxt_arrive is known from the read tag pipeline (a register), so a port
 // requests in the cycle its pointer arrives (i_nxt_ptr goes straight to o_ptr).
+// Bubbles: after a frame's final read the context waits for the frame's edit plan
+// (i_plan_vld, three cycles after the first grant at the soonest) and requests one slot per
+// bubble it names (an egress credit each, no BM read), then goes idle.
 // Handshakes: i_gnt only with o_req; o_slot_free pulses once per loaded descriptor.
 module ita_ped_rdctx
   import ita_cfg_pkg::*;
@@ -45,7 +48,10 @@ module ita_ped_rdctx
     input  logic              i_gnt,
     // Next-cell pointer returned by BM for this port this cycle
     input  logic              i_nxt_arrive,
-    input  cell_ptr_t         i_nxt_ptr
+    input  cell_ptr_t         i_nxt_ptr,
+    // The editor's plan of the frame being walked: bubble slots after its final read
+    input  logic              i_plan_vld,
+    input  logic        [1:0] i_plan_bub
 );
 
   localparam int unsigned WPC = words_per_cell(CFG);
@@ -171,6 +177,19 @@ module ita_ped_rdctx
   assign c_pkt       = load ? ld_pkt : pkt_r;
   assign c_last_b    = load ? ld_last_b : last_b_r;
 
+  // Bubble tail: after the final read, until the plan is known and its bubbles are granted
+  logic       tail_r;  // the frame's reads are done, bubbles may follow
+  logic       pk_r;  // the frame's plan is known
+  logic [1:0] bub_r;  // bubbles still to request (with pk_r)
+  logic       pk_now;
+  logic [1:0] bub_now;
+  logic       tail_end;  // nothing (more) to do in the tail: the context goes idle
+
+  // In a load cycle pk_r still holds the previous frame's state: the new frame's plan is not
+  // known yet (a one-word frame may take its final read in its load cycle).
+  assign pk_now  = (pk_r && !load) || i_plan_vld;
+  assign bub_now = i_plan_vld ? i_plan_bub : bub_r;
+
   logic      eff_vld;  // pointer of the next read known
   cell_ptr_t eff_ptr;
   logic      nxt_in_vld;  // next cell's pointer known
@@ -183,20 +202,25 @@ module ita_ped_rdctx
   // An arriving pointer is the current cell's when the context is waiting for it, otherwise
   // the next cell's (a cell of several words asks for its successor with its first read). A
   // pointer never arrives in a load cycle (asserted: only during a walk).
-  assign eff_vld     = c_cur_vld || i_nxt_arrive;
-  assign eff_ptr     = c_cur_vld ? c_cur_ptr : i_nxt_ptr;
-  assign nxt_in_vld  = nxt_vld_r || (c_cur_vld && i_nxt_arrive);
-  assign nxt_in_ptr  = nxt_vld_r ? nxt_ptr_r : i_nxt_ptr;
+  assign eff_vld = c_cur_vld || i_nxt_arrive;
+  assign eff_ptr = c_cur_vld ? c_cur_ptr : i_nxt_ptr;
+  assign nxt_in_vld = nxt_vld_r || (c_cur_vld && i_nxt_arrive);
+  assign nxt_in_ptr = nxt_vld_r ? nxt_ptr_r : i_nxt_ptr;
   assign end_of_cell = (c_word == 2'(WPC - 1)) || c_last_read;
-  assign adv         = i_gnt;
-  assign adv_cell    = i_gnt && end_of_cell;
-  assign done        = i_gnt && c_last_read;
+  assign adv = i_gnt && !tail_r;
+  assign adv_cell = adv && end_of_cell;
+  assign done = adv && c_last_read;
+  // At the final read: idle at once for a discarded frame or a known plan without bubbles.
+  // In the tail: idle once the plan is known and its last bubble is granted.
+  assign tail_end    = tail_r ? (pk_now && (bub_now == 2'd0 || (i_gnt && bub_now == 2'd1))) :
+                                (c_disc || (pk_now && bub_now == 2'd0));
 
-  assign o_req       = c_act && eff_vld && (c_disc ? (!c_last_read || i_drop_room) : i_eg_avail);
-  assign o_ptr       = eff_ptr;
-  assign o_word      = c_word;
-  assign o_free      = end_of_cell && !c_pkt.mcast;
-  assign o_last      = c_last_read;
+  assign o_req       = tail_r ? (pk_r && (bub_r != 2'd0) && i_eg_avail) :
+                       (c_act && eff_vld && (c_disc ? (!c_last_read || i_drop_room) : i_eg_avail));
+  assign o_ptr = eff_ptr;
+  assign o_word = c_word;
+  assign o_free = end_of_cell && !c_pkt.mcast;
+  assign o_last = c_last_read;
 
   always_comb begin
     o_tag           = '0;
@@ -207,7 +231,13 @@ module ita_ped_rdctx
     o_tag.w.discard = c_disc;
     o_tag.w.last_b  = c_last_b;
     o_tag.w.pkt     = c_pkt;
-    o_tag.want_next = (c_word == 2'd0) && !c_last_cell;
+    o_tag.want_next = (c_word == 2'd0) && !c_last_cell && !tail_r;
+    if (tail_r) begin
+      o_tag.w.bubble   = 1'b1;
+      o_tag.w.bub_last = (bub_r == 2'd1);
+      o_tag.w.sop      = 1'b0;
+      o_tag.w.eop      = 1'b0;
+    end
   end
 
   // -----------------------------------------------------------------------------------------
@@ -219,8 +249,12 @@ module ita_ped_rdctx
       act_r     <= 1'b0;
       cur_vld_r <= 1'b0;
       nxt_vld_r <= 1'b0;
+    end else if (tail_r) begin
+      act_r     <= !tail_end;
+      cur_vld_r <= 1'b0;
+      nxt_vld_r <= 1'b0;
     end else if (done) begin
-      act_r     <= 1'b0;
+      act_r     <= !tail_end;
       cur_vld_r <= 1'b0;
       nxt_vld_r <= 1'b0;
     end else if (adv_cell) begin
@@ -234,10 +268,37 @@ module ita_ped_rdctx
     end
   end
 
+  // Tail and plan (control state)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= 1'b0;
+      pk_r   <= 1'b0;
+      bub_r  <= '0;
+    end else begin
+      if (tail_r) begin
+        tail_r <= !tail_end;
+      end else if (done) begin
+        tail_r <= !tail_end;
+      end
+      if (load) begin
+        pk_r  <= 1'b0;
+        bub_r <= '0;
+      end else begin
+        pk_r  <= pk_now;
+        bub_r <= (tail_r && i_gnt) ? bub_now - 2'd1 : bub_now;
+      end
+    end
+  end
+
   // Read counters: the loaded values, one step on from them when the first read is granted
   // in the load cycle, or one step on from the registers.
+  // After the final read no read is left (the bubble tail may follow): the counters say so,
+  // also for a one-word frame whose only read is granted in its load cycle.
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (done) begin
+      rem_r       <= '1;
+      last_read_r <= 1'b0;
+    end else if (load) begin
       rem_r       <= adv ? ld_rem_g : ld_rem;
       last_read_r <= adv ? ld_last_read_g : ld_last_read;
     end else if (adv) begin
@@ -248,7 +309,10 @@ module ita_ped_rdctx
 
   // Cell counters and the word within the cell
   always_ff @(posedge i_clk) begin
-    if (load) begin
+    if (done) begin
+      crem_r      <= '1;
+      last_cell_r <= 1'b0;
+    end else if (load) begin
       crem_r      <= adv_cell ? ld_crem_g : ld_crem;
       last_cell_r <= adv_cell ? ld_last_cell_g : ld_last_cell;
     end else if (adv_cell) begin
@@ -346,6 +410,15 @@ module ita_ped_rdctx
   a_word_in_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_act |-> (int'(c_word) < WPC))
   else $error("ita_ped_rdctx: word index beyond the cell on port %0d", PORT);
+
+  // The plan comes once per frame walk, never for an idle context or a discarded frame.
+  a_plan_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_plan_vld |-> act_r && !disc_r && !pk_r)
+  else $error("ita_ped_rdctx: edit plan outside a frame walk on port %0d", PORT);
+
+  a_tail_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r |-> !c_last_read && act_r)
+  else $error("ita_ped_rdctx: bubble tail with reads left on port %0d", PORT);
 
   a_no_next_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !act_r |-> !nxt_vld_r && !cur_vld_r)

@@ -1,5 +1,6 @@
 ita_ped_pkg.sv
 ita_ped_rdctx.sv
+ita_ped_hdr.sv
 ita_ped_edit.sv
 ita_ped_disp.sv
 ita_ped_gearbox.sv
