@@ -1,15 +1,16 @@
 // ita_em_cam: overflow CAM of the exact-match engine (CFG.MAC_CAM entries in flops).
 //
 // Function: every slot compared in parallel with the destination and the source key; the
-// lowest matching slot wins. Holds one hit bit per slot. Slot reads for maintenance are
-// combinational (the engine registers them).
+// lowest matching slot wins. Holds one hit bit per slot. Gives the lowest invalid slot (learn
+// insert) and the state of one slot (aging visit). Table-access slot reads are combinational
+// (the engine registers them).
 // Latency: keys at stage C (cycle t+2 of a lookup presented at t) -> match vectors
 // registered -> o_dres/o_sres at stage S (t+3), muxed from the slots as they stand then.
 // Hazards: the compare at stage C uses the slots with this cycle's write already applied,
 // and stage S reads the slots after that write, so both stages see the same state: every
 // write executed up to and including stage C's cycle, and none later.
-// Hit bits: a lookup set (i_hit_set) and a maintenance write (i_hit_mwe) may come together;
-// on the same slot the maintenance write wins (it is the later event).
+// Hit bits: a lookup set (i_hit_set) and a maintenance-slot write (i_hit_mwe) never come in
+// one cycle (both are issued at stage S, which holds either a lookup or a slot).
 // Handshakes: none; the engine's stage valid (i_c_vld) and write strobes drive it.
 module ita_em_cam
   import ita_cfg_pkg::*;
@@ -43,7 +44,13 @@ module ita_em_cam
     output em_tbl_res_t          o_dres,
     output em_tbl_res_t          o_sres,
     output logic        [SW-1:0] o_dslot_s,
-    output logic        [SW-1:0] o_sslot_s
+    output logic        [SW-1:0] o_sslot_s,
+    // Lowest invalid slot as of stage C, at stage S (learn insert)
+    output logic                 o_free_vld_s,
+    output logic        [SW-1:0] o_free_slot_s,
+    // State of one slot at stage S (aging visit), combinational
+    input  logic        [SW-1:0] i_age_slot,
+    output em_age_st_t           o_age_s
 );
 
   localparam int unsigned NLKP = 2;
@@ -108,11 +115,33 @@ module ita_em_cam
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_c_vld) begin
-      match_r <= match_nxt;
+  // Lowest invalid slot with this cycle's write applied (the same state as the compare).
+  logic          free_vld_nxt;
+  logic [SW-1:0] free_slot_nxt;
+  logic          free_vld_r;
+  logic [SW-1:0] free_slot_r;
+
+  always_comb begin
+    free_vld_nxt  = 1'b0;
+    free_slot_nxt = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (!valid_nxt[i]) begin
+        free_vld_nxt  = 1'b1;
+        free_slot_nxt = SW'(i);
+      end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (i_c_vld) begin
+      match_r     <= match_nxt;
+      free_vld_r  <= free_vld_nxt;
+      free_slot_r <= free_slot_nxt;
+    end
+  end
+
+  assign o_free_vld_s  = free_vld_r;
+  assign o_free_slot_s = free_slot_r;
 
   // -----------------------------------------------------------------------------------------
   // Stage S: lowest matching slot, one-hot AND-OR mux of its destination
@@ -135,6 +164,8 @@ module ita_em_cam
           slot[l] = slot[l] | SW'(i);
           res[l].dest = res[l].dest | ent_r[i].dest;
           res[l].is_static = res[l].is_static | ent_r[i].is_static;
+          res[l].mirror = res[l].mirror | ent_r[i].mirror;
+          res[l].copy_cpu = res[l].copy_cpu | ent_r[i].copy_cpu;
         end
       end
     end
@@ -172,6 +203,15 @@ module ita_em_cam
     o_rd_hit         = hit_r[i_rd_slot];
   end
 
+  // An aging visit reads its slot at stage S: the slots and hit bits then hold every write
+  // up to stage C's cycle (no entry write executes in a slot's stage S cycle, and no lookup
+  // sets a hit bit then).
+  always_comb begin
+    o_age_s.valid     = valid_r[i_age_slot];
+    o_age_s.is_static = ent_r[i_age_slot].is_static;
+    o_age_s.hit       = hit_r[i_age_slot];
+  end
+
   // -----------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------
@@ -182,6 +222,10 @@ module ita_em_cam
   a_hit_set_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hit_set |-> (|match_r[1]))
   else $error("ita_em_cam: hit-bit set without a source match");
+
+  a_hit_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_hit_set && i_hit_mwe))
+  else $error("ita_em_cam: lookup hit-bit set and maintenance hit-bit write in one cycle");
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,11 +30,56 @@ package ita_em_pkg;
     EMT_CAM   = 2'd2
   } em_tbl_e;
 
-  // Table-access data layout (128 bits, LSB first): bits 73:0 hold em_entry_t (dest.index
-  // 9:0, dest.kind 11:10, key.mac 59:12, key.vid 71:60, is_static 72, valid 73); bit 127
-  // returns the entry's hit bit on a read and is ignored on a write; other bits read 0 and
-  // are ignored on a write.
+  // Table-access data layout of an entry (128 bits, LSB first): bits 75:0 hold em_entry_t
+  // (dest.index 9:0, dest.kind 11:10, key.mac 59:12, key.vid 71:60, copy_cpu 72, mirror 73,
+  // is_static 74, valid 75); bit 127 returns the entry's hit bit on a read and is ignored on a
+  // write; other bits read 0 and are ignored on a write.
   localparam int unsigned EM_TA_HIT_BIT = 127;
+
+  // Learn modes (TBL_EM_CFG.LEARN_MODE).
+  typedef enum logic [1:0] {
+    EML_OFF      = 2'd0,  // no learn event admitted, the queue is not drained
+    EML_HW       = 2'd1,  // hardware learning: the learn engine inserts and moves
+    EML_NTF      = 2'd2,  // learn-notify: the CPU reads the queue (TBL_EM_LEARNQ)
+    EML_RESERVED = 2'd3   // not a mode: a write of it is refused
+  } em_learn_mode_e;
+
+  // Configuration (TBL_EM_CFG index 0); the field positions in the table word follow.
+  typedef struct packed {
+    em_learn_mode_e learn_mode;
+    logic           age_en;      // aging sweeper runs
+    logic           age_ntf_en;  // an age-out pulses IRQ_EM_AGE_OUT
+    logic [15:0]    learn_gap;   // cycles from one admitted learn event to the next
+    logic [31:0]    age_period;  // cycles from one aging visit to the next
+    logic [7:0]     ntf_level;   // learn-queue fill that pulses IRQ_EM_LEARN_NTF (0: never)
+  } em_cfg_t;
+
+  localparam int unsigned EMC_LEARN_MODE_LSB = 0;  // 2 bits
+  localparam int unsigned EMC_AGE_EN_BIT = 2;
+  localparam int unsigned EMC_AGE_NTF_BIT = 3;
+  localparam int unsigned EMC_LEARN_GAP_LSB = 16;  // 16 bits
+  localparam int unsigned EMC_AGE_PERIOD_LSB = 32;  // 32 bits
+  localparam int unsigned EMC_NTF_LEVEL_LSB = 64;  // 8 bits
+  localparam int unsigned EMC_LQ_FILL_LSB = 96;  // 8 bits, read only
+  localparam int unsigned EMC_AGE_SWEEPS_LSB = 112;  // 16 bits, read only
+
+  // Learn queue entry; the TBL_EM_LEARNQ read word holds it in bits 64:0 (mac 47:0, vid 59:48,
+  // port 63:60, move 64), a valid bit and the fill level before the read.
+  typedef struct packed {
+    logic    move;  // the source hit a dynamic entry of another destination (else a miss)
+    port_t   port;  // ingress port
+    em_key_t key;
+  } em_lq_ent_t;
+
+  localparam int unsigned EM_LQ_ENT_W = $bits(em_lq_ent_t);
+  localparam int unsigned EMQ_VALID_BIT = 65;
+  localparam int unsigned EMQ_FILL_LSB = 72;  // 8 bits
+
+  // Kind of a maintenance slot in the lookup pipeline.
+  typedef enum logic {
+    EMO_LEARN = 1'b0,  // learn re-check of a learn-queue entry
+    EMO_AGE   = 1'b1   // aging visit of one entry
+  } em_op_e;
 
   // Width of a bucket index, of an entry index {bucket, way}, of a CAM slot index.
   // These take the whole configuration record and read only some of its fields.
@@ -49,6 +94,11 @@ package ita_em_pkg;
 
   function automatic int unsigned slot_w(cfg_t c);
     return idx_w(c.MAC_CAM);
+  endfunction
+
+  // Learn-queue entries: 32 for a table of at least 1,024 hash entries, else 8.
+  function automatic int unsigned lq_depth(cfg_t c);
+    return (mac_entries(c) >= 1024) ? 32 : 8;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -99,6 +149,21 @@ package ita_em_pkg;
     logic [EM_WAY_W-1:0] way;
     em_dest_t            dest;
     logic                is_static;
+    logic                mirror;
+    logic                copy_cpu;
   } em_tbl_res_t;
+
+  // First invalid way of a bucket (or slot of the CAM), for a learn insert.
+  typedef struct packed {
+    logic                vld;
+    logic [EM_WAY_W-1:0] way;
+  } em_free_t;
+
+  // Entry state that an aging visit decides on (stage S).
+  typedef struct packed {
+    logic valid;
+    logic is_static;
+    logic hit;
+  } em_age_st_t;
 
 endpackage : ita_em_pkg

@@ -1,18 +1,20 @@
 // ita_em_table: one hash table of the exact-match engine (4-way buckets, two RAM copies).
 //
 // Function: hashes the destination and the source key with hash TBL, reads both buckets
-// (copy 0 for the destination lookup, copy 1 for the source lookup; the copies are written
-// together), forwards writes that the RAM read could not see, compares the four ways and
-// returns one registered per-lookup result. Holds the hit bits of its entries (one bit per
-// entry, address {bucket, way}) and serves maintenance reads on copy 0 in idle slots.
+// (copy 0 for the destination lookup or a maintenance slot, copy 1 for the source lookup; the
+// copies are written together), forwards writes that the RAM read could not see, compares the
+// four ways and returns one registered per-lookup result, and for lane 0 the first invalid
+// way and, for an aging visit, the visited entry's state with its forwarded hit bit. Holds the
+// hit bits of its entries packed into words (bit writes by read-modify-write of the word that
+// each slot reads at stage R); serves table-access reads on copy 0 in idle slots.
 // Latency: key at stage H (cycle t) -> hash register -> RAM read at stage R (t+1) -> compare
-// at stage C (t+2) -> o_dres/o_sres valid at stage S (t+3).
+// at stage C (t+2) -> o_dres/o_sres, o_free, o_age valid at stage S (t+3).
 // Hazards: a RAM read returns the old word when the same cycle writes it, and the compare at
 // stage C sees the RAM as of stage R, so the write executed in stage R's cycle (registered
 // here) and the write executed in stage C's cycle are substituted way by way, the later one
-// last. Writes from stage S on are not seen by this lookup (its result is fixed at stage C).
-// Maintenance reads (i_mrd_re) are given only in cycles with no lookup at stage R.
-// Handshakes: none; the engine's stage valids (i_h_vld, i_r_vld, i_c_vld) drive it.
+// last; hit bits of an aging visit likewise. Writes from stage S on are not seen.
+// Handshakes: none; the engine's stage valids (i_h_vld, i_r_vld, i_c_vld: lookup or
+// maintenance slot) drive it. Table-access reads (i_mrd_re) come only in free slots.
 module ita_em_table
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -29,6 +31,13 @@ module ita_em_table
     input  logic                       i_h_vld,
     input  em_key_t                    i_dkey,
     input  em_key_t                    i_skey,
+    // Lane 0 reads bucket i_h_bkt instead of the hash (aging visit)
+    input  logic                       i_h_bkt_sel,
+    input  logic        [      BW-1:0] i_h_bkt,
+    // Maintenance slot at stage R (lane 0 hit word); aging visit at stage C and its way
+    input  logic                       i_op_r,
+    input  logic                       i_age_c,
+    input  logic        [EM_WAY_W-1:0] i_age_way_c,
     input  logic                       i_r_vld,
     input  logic                       i_c_vld,
     input  em_key_t                    i_dkey_c,
@@ -38,21 +47,25 @@ module ita_em_table
     input  logic        [      BW-1:0] i_wr_bucket,
     input  logic        [EM_WAY_W-1:0] i_wr_way,
     input  em_entry_t                  i_wr_entry,
-    // Maintenance read of copy 0 and of the hit bits; data the next cycle
+    // Table-access read of copy 0 and of the hit bits (free slots); data the next cycle
     input  logic                       i_mrd_re,
     input  logic        [      BW-1:0] i_mrd_bucket,
     input  logic        [      IW-1:0] i_mrd_hit_addr,
     output em_entry_t                  o_mrd_ways    [EM_WAYS],
     output logic                       o_mrd_hit,
-    // Hit-bit write (one per cycle, arbitrated by the engine)
+    // Hit-bit write at stage S (entry of the stage-S slot), or init clear of its word
     input  logic                       i_hit_we,
+    input  logic                       i_hit_init,
     input  logic        [      IW-1:0] i_hit_waddr,
     input  logic                       i_hit_wdata,
     // Results at stage S
     output em_tbl_res_t                o_dres,
     output em_tbl_res_t                o_sres,
     output logic        [      BW-1:0] o_dbucket_s,
-    output logic        [      BW-1:0] o_sbucket_s
+    output logic        [      BW-1:0] o_sbucket_s,
+    // Lane 0 at stage S: first invalid way of the bucket, state of the visited entry
+    output em_free_t                   o_free_s,
+    output em_age_st_t                 o_age_s
 );
 
   localparam int unsigned NLKP = 2;  // lookup 0: destination (copy 0), 1: source (copy 1)
@@ -71,7 +84,7 @@ module ita_em_table
 
   // The fold leaves the remainder bits above BW zero; the cast keeps the index bits.
   always_comb begin
-    h_nxt[0] = BW'(em_hash(TBL, i_dkey, BW));
+    h_nxt[0] = i_h_bkt_sel ? i_h_bkt : BW'(em_hash(TBL, i_dkey, BW));
     h_nxt[1] = BW'(em_hash(TBL, i_skey, BW));
   end
 
@@ -97,7 +110,7 @@ module ita_em_table
   assign o_sbucket_s = h_s_r[1];
 
   // -----------------------------------------------------------------------------------------
-  // Stage R: way RAMs, two copies, written together; copy 0 also serves maintenance reads
+  // Stage R: way RAMs, two copies, written together; copy 0 also serves table-access reads
   // -----------------------------------------------------------------------------------------
   em_entry_t          rdata[NLKP] [EM_WAYS];
   logic               re   [NLKP];
@@ -131,19 +144,126 @@ module ita_em_table
 
   assign o_mrd_ways = rdata[0];
 
-  // Hit bits: read only by maintenance, written by the engine's arbiter.
+  // Hit bits, packed HWW entries (HWW / 4 buckets) to a word. A bit write is a read-modify-
+  // write: every lookup or slot reads the word of its bucket at stage R (the source lane's
+  // for a lookup, lane 0's for a maintenance slot), stage C forwards the word writes of stage
+  // R's and stage C's cycles, and stage S writes the word back with the one bit changed. Only
+  // the slot at stage S writes in its cycle, so no write is lost. Table-access reads use the
+  // read port in free slots (no lookup or slot at stage R).
+  localparam int unsigned NENT = EM_WAYS * CFG.MAC_BUCKETS;
+  localparam int unsigned HWW = (NENT >= 64) ? 32 : NENT / 2;  // entries per hit word
+  localparam int unsigned HD = NENT / HWW;  // hit words
+  localparam int unsigned HBW = $clog2(HWW);  // bit index in a hit word
+  localparam int unsigned HAW = IW - HBW;  // hit word address
+
+  if (HWW < EM_WAYS || HD < 2 || !is_pow2(HWW)) begin : g_hit_chk
+    $error("ita_em_table: hit words must hold whole buckets and be at least two");
+  end
+
+  logic           hit_re;
+  logic [HAW-1:0] hit_raddr;
+  logic [HWW-1:0] hit_rdata;
+  logic           hw_we;
+  logic [HAW-1:0] hw_addr;
+  logic [HWW-1:0] hw_word;
+  logic [HAW-1:0] hra_c_r;  // word read by the slot now at stage C
+  logic [HBW-1:0] mrd_bit_r;  // bit of the table-access read in its data cycle
+
+  // Word address of an entry index {bucket, way}: its bits above the bit index.
+  function automatic logic [HAW-1:0] hword_of(logic [IW-1:0] idx);
+    return HAW'(idx >> HBW);
+  endfunction
+
+  always_comb begin
+    hit_re = i_r_vld || i_mrd_re;
+    if (i_op_r) begin
+      hit_raddr = hword_of({h_r[0], EM_WAY_W'(0)});
+    end else if (i_r_vld) begin
+      hit_raddr = hword_of({h_r[1], EM_WAY_W'(0)});
+    end else begin
+      hit_raddr = hword_of(i_mrd_hit_addr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_r_vld) begin
+      hra_c_r <= hit_raddr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mrd_re) begin
+      mrd_bit_r <= i_mrd_hit_addr[HBW-1:0];
+    end
+  end
+
+  assign o_mrd_hit = hit_rdata[mrd_bit_r];
+
   ita_ram_1r1w #(
-      .W(1),
-      .D(EM_WAYS * CFG.MAC_BUCKETS)
+      .W(HWW),
+      .D(HD)
   ) u_hit_ram (
       .i_clk  (i_clk),
-      .i_re   (i_mrd_re),
-      .i_raddr(i_mrd_hit_addr),
-      .o_rdata(o_mrd_hit),
-      .i_we   (i_hit_we),
-      .i_waddr(i_hit_waddr),
-      .i_wdata(i_hit_wdata)
+      .i_re   (hit_re),
+      .i_raddr(hit_raddr),
+      .o_rdata(hit_rdata),
+      .i_we   (hw_we),
+      .i_waddr(hw_addr),
+      .i_wdata(hw_word)
   );
+
+  // The hit word written in stage R's cycle, for forwarding at stage C.
+  logic           hw1_vld_r;
+  logic [HAW-1:0] hw1_addr_r;
+  logic [HWW-1:0] hw1_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hw1_vld_r <= 1'b0;
+    end else begin
+      hw1_vld_r <= hw_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hw_we) begin
+      hw1_addr_r <= hw_addr;
+      hw1_word_r <= hw_word;
+    end
+  end
+
+  // Stage C: the slot's hit word after every write before stage S; registered for stage S.
+  logic [HWW-1:0] hword_c;
+  logic [HWW-1:0] hword_s_r;
+  logic [HAW-1:0] hra_s_r;
+
+  always_comb begin
+    hword_c = hit_rdata;
+    if (hw1_vld_r && hw1_addr_r == hra_c_r) begin
+      hword_c = hw1_word_r;
+    end
+    if (hw_we && hw_addr == hra_c_r) begin
+      hword_c = hw_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_c_vld) begin
+      hword_s_r <= hword_c;
+      hra_s_r   <= hra_c_r;
+    end
+  end
+
+  // Stage S: the word of the slot at stage S with the one bit changed; the init sweep clears.
+  always_comb begin
+    hw_we = i_hit_we;
+    hw_addr = hword_of(i_hit_waddr);
+    hw_word = hword_s_r;
+    hw_word[i_hit_waddr[HBW-1:0]] = i_hit_wdata;
+    if (i_hit_init) begin
+      hw_word = '0;
+    end
+  end
 
   // The write executed in stage R's cycle, for forwarding at stage C.
   logic                     wd1_vld_r;
@@ -203,26 +323,73 @@ module ita_em_table
           res_nxt[l].way       = EM_WAY_W'(w);
           res_nxt[l].dest      = ways[l][w].dest;
           res_nxt[l].is_static = ways[l][w].is_static;
+          res_nxt[l].mirror    = ways[l][w].mirror;
+          res_nxt[l].copy_cpu  = ways[l][w].copy_cpu;
         end
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_c_vld) begin
-      res_r <= res_nxt;
+  // Lane 0: first invalid way (learn insert), and the visited entry with its hit bit as it
+  // stands after the hit-bit writes of stage R's and stage C's cycles (aging visit).
+  em_free_t             free_nxt;
+  em_free_t             free_r;
+  em_age_st_t           age_nxt;
+  em_age_st_t           age_r;
+  logic       [HBW-1:0] age_bit_c;  // bit of the visited entry in its hit word
+
+  always_comb begin
+    free_nxt = '0;
+    for (int w = EM_WAYS - 1; w >= 0; w--) begin
+      if (!ways[0][w].valid) begin
+        free_nxt.vld = 1'b1;
+        free_nxt.way = EM_WAY_W'(w);
+      end
     end
   end
 
-  assign o_dres = res_r[0];
-  assign o_sres = res_r[1];
+  assign age_bit_c = HBW'({h_c_r[0], i_age_way_c});
+
+  always_comb begin
+    age_nxt.valid     = ways[0][i_age_way_c].valid;
+    age_nxt.is_static = ways[0][i_age_way_c].is_static;
+    age_nxt.hit       = hword_c[age_bit_c];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_c_vld) begin
+      res_r  <= res_nxt;
+      free_r <= free_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_age_c) begin
+      age_r <= age_nxt;
+    end
+  end
+
+  assign o_dres   = res_r[0];
+  assign o_sres   = res_r[1];
+  assign o_free_s = free_r;
+  assign o_age_s  = age_r;
 
   // -----------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------
   a_mrd_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mrd_re |-> !i_r_vld)
-  else $error("ita_em_table: maintenance read in a cycle with a lookup at stage R");
+  else $error("ita_em_table: table-access read in a cycle with a lookup or slot at stage R");
+
+  a_age_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (!i_op_r || i_r_vld) && (!i_age_c || i_c_vld))
+  else $error("ita_em_table: maintenance slot outside a pipeline slot");
+
+  a_hit_rmw_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_hit_we && !i_hit_init |-> (hw_addr == hra_s_r))
+  else $error("ita_em_table: hit-bit write outside the word of the slot at stage S");
 
   a_mrd_hit_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
