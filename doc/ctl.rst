@@ -119,8 +119,15 @@ Hazards and how they are resolved
   register file asserts that no request arrives while it is busy.
 * A read during a TA_CTRL write: it waits in the front end's read holding register until the
   table access and its answer are through (bounded by TA_TIMEOUT).
-* Late answers: every access has a new tag; an answer with another tag is ignored, so the
-  late answer of an access that timed out cannot end a later access.
+* Late answers: every access has a new 16-bit tag (``TA_TAG_W`` of the interface package);
+  an answer with another tag is ignored. A late answer could end a later access only if it
+  came 65,536 accesses later; every access takes at least the register round trip (more than
+  7 core cycles from one request pulse to the next), so that is more than 450,000 core
+  cycles after its request, while every unit answers within the bound its chapter states
+  (the longest, TBL_OBS_HIST under full load, 600 cycles on Edge-switch; the queue manager's
+  chapter lists where its TBL_QM_PD wait is not bounded yet). Every unit stores
+  the tag in the width of the package type or of ``TA_TAG_W``, so a change of the width
+  reaches all of them.
 * Events and W1C: an event in the same cycle as a W1C write of its bit leaves the bit set.
 * Router MAC: the 48-bit address used by the pipeline changes in one cycle (at the write of
   ROUTER_MAC_HI), never half-written.
@@ -185,8 +192,9 @@ Known limitations
 * The engine relies on only the owning unit driving the response bus (the top ORs them); it
   cannot detect two units answering in the same cycle, nor an answer with the same tag
   repeated after an idle cycle.
-* Tags are 4 bits: a late answer of an access 16 accesses back carries the tag of the
-  current one and would end it.
+* Tags are 16 bits: a late answer 65,536 accesses back would carry the tag of the current
+  access; no unit's answer is that late (see "Hazards"). A unit that never answers an access
+  at all only costs that access its timeout.
 
 What was run
 ------------

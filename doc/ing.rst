@@ -185,14 +185,16 @@ Interfaces
      - out
      - core
      - start mark, start lane and SOP metadata; end mark, end byte, error marks
-   * - ``o_evt_rx``, ``o_evt_drop_ing`` (``cnt_evt_t``)
+   * - ``o_evt_rx`` (``cnt_evt_t``), ``o_evt_drop_ing`` (``cnt_bulk_evt_t``, one bulk event per
+       cycle at most)
      - out
      - core
-     - receive event per frame; drop event per dropped frame, at most one per cycle each
+     - receive event per frame; the ingress drops of one source and reason gathered in a
+       counting slot, one bulk event per cycle
    * - ``o_irq_drop``
      - out
      - core
-     - one-cycle pulse with every ``o_evt_drop_ing`` event
+     - one-cycle pulse with every ``o_evt_drop_ing`` bulk event
 
 ING has no registers of its own: the receive enable and the maximum length come from the
 control unit's registers ``PORT_CTRL(p)`` and ``PORT_MAX_LEN(p)`` (chapter "Registers"),
@@ -235,7 +237,8 @@ Structure
        ``o_evt_rx``
    * - ``ita_ing_evt``
      - core
-     - round robin over the event FIFOs onto ``o_evt_drop_ing``
+     - event FIFOs read every cycle into counting slots, round robin over the slots onto
+       ``o_evt_drop_ing``
    * - ``ita_ing_tbl``
      - core
      - ``TBL_ING_PORT`` responses
@@ -462,23 +465,23 @@ Hazards and their resolution
 Drop events
 -----------
 
-Each source writes at most one event per frame into its 16-entry event FIFO (``ita_async_fifo``
-``PKT=0``); the core side serves the FIFOs round robin, one event per cycle, so every source
-that holds an event is served at least once every ``NPORTS+1`` = 9 core cycles (14.4 ns on
-Edge-switch). A MAC port issues an event at the last beat of a dropped frame. Sizing:
+Each source writes at most one event per frame, at the frame's last beat, into its 16-entry
+event FIFO (``ita_async_fifo`` ``PKT=0``). The core side (``ita_ing_evt``) reads every FIFO
+in every cycle in which it holds an event and adds the event into a counting slot of its
+source and reason (one slot per source and ingress drop reason: DROP_RUNT,
+DROP_ING_OVERFLOW, DROP_RX_DISABLED, DROP_INJECT_HEADER). A round-robin arbiter over the
+non-empty slots sends one slot per cycle on ``o_evt_drop_ing`` as one bulk event
+(``cnt_bulk_evt_t``: reason, packets, bytes) and empties it. Sizing (chapter "Observability
+unit", "Event path and its bound"):
 
-* A dropped frame of at least 41 bytes takes at least 6 beats (15.4 ns) at tvalid held high, so
-  with all nine sources dropping such frames back to back each source is served faster than it
-  writes; the FIFO only covers the crossing (an entry is visible 3 to 4 core cycles after its
-  write, and the read pointer returns in 2 to 3 source cycles), about 2 entries. 16 entries
-  leave a margin of eight.
-* With the 25GbE inter-frame spacing (20 byte times per frame) every dropped frame takes at
-  least 3 beats; a storm of shorter dropped frames (runts, or frames while receive is
-  disabled) on many ports at once can exceed one event per cycle in total, which no FIFO depth
-  absorbs in the long run. A port then absorbs 16 events, and an event that finds the FIFO
-  full is not written: the port's ``evt_lost`` flag in ``TBL_ING_PORT`` is set and stays set
-  until the port's reset. This is a limit of the one-event-per-cycle event bus.
-* The CPU port never loses an event: tready waits for room in its event FIFO.
+* A source writes at most one event per cycle of its own clock (390.625 or 200 MHz), slower
+  than the core clock, and its FIFO is read every core cycle, so it holds at most the events
+  of one pointer round trip (at most 7 of 16); no event finds it full (asserted in
+  ``ita_ing_port``), whatever the drop rate, one-beat runts with tvalid held high included.
+* A non-empty slot is sent within NSLOT - 1 grants (NSLOT = 4 x the sources: 36 on
+  Edge-switch, 20 on Lab-min) and holds at most NSLOT events, within the bulk event's 7-bit
+  packet and 21-bit byte fields (asserted; checked at elaboration).
+* The ``evt_lost`` flag of ``TBL_ING_PORT`` stays in the table and reads 0.
 
 Table TBL_ING_PORT
 ------------------
@@ -589,8 +592,6 @@ FIFO write.
 Known limitations
 -----------------
 
-* Drop events of a sustained storm of short dropped frames on several ports can exceed the
-  event bus and are then lost (flagged per port, see "Drop events").
 * After a reset of its domain, a MAC port treats the first cycle without tvalid as a frame
   boundary; a MAC that idles inside a frame while the port's reset is released can have the
   rest of that frame taken as a frame.

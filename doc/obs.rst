@@ -1,69 +1,268 @@
-Observability unit: counter engine
-==================================
+Observability unit
+==================
 
-The counter engine of the observability unit (OBS, ``rtl/obs``) keeps the block's 64-bit
-packet and byte counters in SRAM, counts the events of the event bus at one event per cycle
-per source, and serves the counter tables through the table-access bus, including an atomic
-read and clear. Watermarks, latency histograms, the capture buffer, the packet tracer and
-the atomic snapshot of all counters are further parts of the observability unit and are not
-in this engine (see "Known limitations").
+The observability unit (OBS, ``rtl/obs``) keeps the block's 64-bit counters in SRAM, counts
+every class of the event bus without loss at any event rate the units can produce, takes an
+atomic snapshot of every counter at one cycle while traffic keeps counting, keeps per-queue
+and buffer-wide occupancy watermarks and an eight-bin latency histogram per queue, and serves
+all of them through the table-access bus. The capture buffer and the packet tracer are a
+separate part of the unit, described in their own chapter when they are built; they take the
+table ids 0x99 to 0x9F and the interrupt events IRQ_OBS_CAPTURE and IRQ_OBS_TRACE, and the
+capture buffer may request a snapshot (input ``i_snap_req``, "Snapshot").
 
 Function
 --------
 
-Seven counter banks, one per event source of ``evt_bus_t``:
+Twelve counter banks, one per event source, each with its own RAM and update pipeline:
 
-============== ============== ============================== ===============================
-Bank           Event          Index (entries)                Table
-============== ============== ============================== ===============================
-BANK_RX        ``rx``         port incl. CPU (NPORTS + 1)    TBL_OBS_PORT_CNT, dir 0
-BANK_TX        ``tx``         port incl. CPU (NPORTS + 1)    TBL_OBS_PORT_CNT, dir 1
-BANK_ENQ       ``enq``        global queue id (total queues) TBL_OBS_Q_CNT, kind 0
-BANK_DEQ       ``deq``        global queue id                TBL_OBS_Q_CNT, kind 1
-BANK_QDROP     ``qdrop``      global queue id                TBL_OBS_Q_CNT, kind 2
-BANK_DROP_ING  ``drop_ing``   drop reason (32)               TBL_OBS_DROP_CNT (sum of both)
-BANK_DROP_CORE ``drop_core``  drop reason (32)               TBL_OBS_DROP_CNT (sum of both)
-============== ============== ============================== ===============================
+=============== ============== ================================ ==========================
+Bank            Event          Index (entries)                  Table
+=============== ============== ================================ ==========================
+BANK_RX         ``rx``         port incl. CPU (NPORTS + 1)      TBL_OBS_PORT_CNT, dir 0
+BANK_TX         ``tx``         port incl. CPU (NPORTS + 1)      TBL_OBS_PORT_CNT, dir 1
+BANK_ENQ        ``enq``        global queue id (total queues)   TBL_OBS_Q_CNT, kind 0
+BANK_DEQ        ``deq``        global queue id                  TBL_OBS_Q_CNT, kind 1
+BANK_QDROP      ``qdrop``      global queue id                  TBL_OBS_Q_CNT, kind 2
+BANK_DROP_ING   ``drop_ing``   drop reason (32)                 TBL_OBS_DROP_CNT (sum)
+BANK_DROP_CORE  ``drop_core``  drop reason (32)                 TBL_OBS_DROP_CNT (sum)
+BANK_MC_COPY    ``mc_copy``    global queue id                  TBL_OBS_MC_CNT, kind 0
+BANK_MC_QDROP   ``mc_qdrop``   global queue id                  TBL_OBS_MC_CNT, kind 1
+BANK_MC_DROP    ``mc_drop``    drop reason (32)                 TBL_OBS_MC_DROP
+BANK_EM         ``em``         ``em_evt_e`` (8)                 TBL_OBS_EM_CNT
+BANK_HIST       dequeue        {global queue id, bin} (8 per    TBL_OBS_HIST
+                               queue)
+=============== ============== ================================ ==========================
 
-Each event adds one packet and ``bytes`` to its entry. Because ING and the pipeline may both
-report a drop in the same cycle, the drop-reason table has two banks, one per source, and a
-table read returns their sum; a read and clear clears both.
+Each event adds its packets (one, or the count of a bulk event, below) and its bytes to its
+entry. ING and the pipeline may both report a drop in the same cycle, so the drop-reason table
+has two banks and a read returns their sum; a read and clear clears both. The replicator's
+copy drops (``mc_drop``) are copies, not frames, and have their own table, so that the
+drop-reason table keeps counting every discarded frame once.
 
-Every entry is ``obs_cnt_t`` (``ita_obs_pkg``), 128 bits, which is also the table data:
+Every counter entry is ``obs_cnt_t`` (``ita_obs_pkg``), 128 bits, which is also the table data:
 
-========== ============ ===========================
+========== ============ ==================================================================
 Data bits  Field        Meaning
-========== ============ ===========================
-63:0       ``pkts``     packets counted
-127:64     ``bytes``    bytes counted (sum of ``cnt_evt_t.bytes``)
-========== ============ ===========================
+========== ============ ==================================================================
+63:0       ``pkts``     packets (frames, copies, maintenance events, histogram entries)
+127:64     ``bytes``    bytes counted (sum of the events' bytes); zero in TBL_OBS_EM_CNT and
+                        TBL_OBS_HIST, whose events carry no bytes
+========== ============ ==================================================================
 
 In TA_RDATA0..3: TA_RDATA0 = packets 31:0, TA_RDATA1 = packets 63:32, TA_RDATA2 = bytes
-31:0, TA_RDATA3 = bytes 63:32.
+31:0, TA_RDATA3 = bytes 63:32. The histogram bank stores only the 64-bit count (its RAM is 64
+bits wide) and reads bytes as zero.
 
-Table index layouts (every ``ta_req_t.index`` bit above the layout must be zero):
+Init
+----
 
-================= =========================== ============================================
-Table             Index                       Range
-================= =========================== ============================================
-TBL_OBS_PORT_CNT  ``{dir[4], port[3:0]}``     dir 0 (rx) or 1 (tx); port 0 to CFG.NPORTS
-TBL_OBS_Q_CNT     ``{kind[8:7], qid[6:0]}``   kind 0 enqueue, 1 dequeue, 2 drop; qid below
-                                              (CFG.NPORTS + 1) * CFG.NQUEUES
-TBL_OBS_DROP_CNT  ``reason[4:0]``             0 to 31
-================= =========================== ============================================
+After reset every entry of every bank and of every snapshot RAM is written zero, one entry
+per cycle in all banks together over the deepest bank (the histogram bank: total queues x 8
+entries, 576 cycles on Edge-switch, 160 on Lab-min), then ``o_init_done`` rises. A table
+access that arrives during the sweep waits for its end. No event arrives during the sweep,
+because ING accepts frames only after every unit's init is done (asserted). The histogram
+edges, the watermarks and the snapshot count and timestamp are registers with a reset.
 
-Access rules: a read (``wr = 0``) returns the entry; with ``clr = 1`` the entry is also set
-to zero in the same pipeline pass, so no event is lost or counted twice between the read and
-the clear. A write (``wr = 1``) or an index outside the layout or range is answered with
-``err = 1`` and ``rdata = 0`` the cycle after the request. Other table ids are ignored
-(``o_ta_rsp`` stays zero). The answer is one ``o_ta_rsp`` pulse with the request's tag;
-outside it ``o_ta_rsp`` is all zero.
+Tables
+------
 
-Init: after reset the engine writes zero into every entry of every bank, one entry per cycle
-in all banks together (72 cycles on Edge-switch, 32 on Lab-min), then raises
-``o_init_done``. A table access that arrives during the sweep waits for its end. No event
-arrives during the sweep, because ING accepts frames only after every unit's init is done
-(asserted).
+OBS owns the table ids 0x90 to 0x98. Index layouts (every ``ta_req_t.index`` bit above the
+layout must be zero, except SNAP where the table has it):
+
+==================== ==== ============================== ==================================
+Table                Id   Index                          Range and meaning
+==================== ==== ============================== ==================================
+TBL_OBS_PORT_CNT     0x90 ``{snap[16], dir[4],``         dir 0 rx, 1 tx; port 0 to
+                          ``port[3:0]}``                 CFG.NPORTS (the CPU port)
+TBL_OBS_Q_CNT        0x91 ``{snap[16], kind[8:7],``      kind 0 enqueue, 1 dequeue, 2 drop;
+                          ``qid[6:0]}``                  qid below total queues
+TBL_OBS_DROP_CNT     0x92 ``{snap[16], reason[4:0]}``    0 to 31, ``drop_reason_e``
+TBL_OBS_MC_CNT       0x93 ``{snap[16], kind[8:7],``      kind 0 copy enqueued, 1 copy
+                          ``qid[6:0]}``                  dropped for the queue; qid below
+                                                         total queues
+TBL_OBS_MC_DROP  0x94 ``{snap[16], reason[4:0]}``    0 to 31, ``drop_reason_e`` of the
+                                                         replicator's copy drops
+TBL_OBS_EM_CNT       0x95 ``{snap[16], event[2:0]}``     0 to 7, ``em_evt_e`` (6 and 7 are
+                                                         never counted and read 0)
+TBL_OBS_HIST         0x96 ``{snap[16], qid[9:3],``       bin 0 to 7 of queue qid
+                          ``bin[2:0]}``
+TBL_OBS_WM           0x97 ``{buf[7], qid[6:0]}``         buf 0: queue qid; buf 1 (qid 0):
+                                                         the whole buffer
+TBL_OBS_CTRL         0x98 ``entry[2:0]``                 0 snapshot, 1 to 7 histogram edges
+                                                         E0 to E6
+==================== ==== ============================== ==================================
+
+``qid`` is the global queue id, ``port * CFG.NQUEUES + queue``, CPU port included. SNAP is
+index bit 16 (``OBS_SNAP_BIT``).
+
+Access rules of the counter tables (0x90 to 0x96):
+
+* Read (``wr = 0``, SNAP 0): the live entry. With ``clr = 1`` the entry is also set to zero in
+  the same pipeline pass, so no event is lost or counted twice between the read and the clear.
+* Snapshot read (SNAP 1, ``clr = 0``): the entry's value at the cycle of the last snapshot
+  (zero before the first snapshot after reset). A snapshot read with ``clr = 1`` is refused.
+* A write, a snapshot read with clear, or an index outside the layout or range is answered
+  with ``err = 1`` and ``rdata = 0`` the cycle after the request.
+
+TBL_OBS_WM (0x97), watermarks in cells:
+
+========== ============ ===================================================================
+Data bits  Field        Meaning
+========== ============ ===================================================================
+15:0       ``max``      highest occupancy seen since the last clear (or reset)
+31:16      ``cur``      occupancy now (the value sampled in the cycle of the read)
+127:32     zero
+========== ============ ===================================================================
+
+A read with ``clr = 1`` returns the entry and sets ``max`` to the current occupancy in the
+same cycle, so the next maximum starts from what the queue holds now. A write or an index
+outside the layout (qid at or above total queues, or buf 1 with qid not 0) is answered with
+``err``. The answer is on ``o_ta_rsp`` two cycles after the request (cycle 2).
+
+TBL_OBS_CTRL (0x98):
+
+=========== ===== ======= ==================================================================
+Entry       Bits  Access  Meaning
+=========== ===== ======= ==================================================================
+0 snapshot  0     R       COPY_BUSY: the background copy of the last snapshot has not yet
+                          copied every entry (reads are correct either way, see "Snapshot")
+            15:8  R       COUNT: snapshots taken since reset, modulo 256
+            63:32 R       TS: the timestamp (``ts_t``) of the snapshot cycle
+            W             a write (any data) requests a snapshot
+1 to 7      31:0  R/W     histogram bin edge E0 to E6 in core cycles; reset E(i) = 8 << i
+                          (8, 16, 32, 64, 128, 256, 512)
+=========== ===== ======= ==================================================================
+
+Reads and writes are answered in cycle 2; ``clr`` is ignored. The answer to a write of an
+edge carries the edge as written; the answer to the write of entry 0 shows COPY_BUSY 1 and
+COUNT and TS of the previous snapshot (the new one is counted in the cycle after its
+snapshot cycle). An index bit above bit 2 set is answered with ``err`` (cycle 1).
+
+Event path and its bound
+------------------------
+
+Every class except ``drop_ing`` carries at most one event per cycle from one unit
+(``cnt_evt_t``): the bank counts one event per cycle, so these classes never lose an event.
+The units' rates: ``rx``, ``enq``, ``deq``, ``qdrop``, ``mc_copy``, ``mc_qdrop``, ``mc_drop``
+and ``em`` at most one per core cycle by construction of their sources (one frame start, one
+enqueue, one dequeue, one admission decision, one copy or one maintenance step per cycle);
+``tx`` one per cycle (the dispatcher's merge); ``drop_core`` one per cycle (below).
+
+Ingress drops (``drop_ing``). A receive MAC cannot be stalled and a dropped frame can be as
+short as one 8-byte beat, so every MAC port can produce one drop event per ``rx_clk`` cycle:
+8 x 390.625 MHz = 3,125 million events per second on Edge-switch, five per core cycle, and
+four ports on Lab-min, 2.5 per core cycle. No FIFO depth covers that rate at one event per
+core cycle. The path is therefore sized in two steps:
+
+1. Per source, the drop event FIFO (dual-clock, 16 entries) is read every core cycle in which
+   it holds an event. A source writes at most one event per cycle of its own clock, slower
+   than the core clock (390.625 or 200 MHz against 625 MHz), so the FIFO holds at most the
+   events of one pointer round trip: 2 synchronizer cycles each way plus the pointer
+   registers, at most 7 entries (asserted: an event that finds its FIFO full is an assertion
+   failure, and the sticky loss flag of TBL_ING_PORT stays 0).
+2. In the core clock, each event is added into a counting slot of its source and reason
+   (``ita_ing_evt``: one slot per source and ingress drop reason, DROP_RUNT,
+   DROP_ING_OVERFLOW, DROP_RX_DISABLED and DROP_INJECT_HEADER, so NS x 4 slots, NS the
+   sources: 36 on Edge-switch, 20 on Lab-min). A round-robin arbiter over the non-empty
+   slots sends one slot per cycle as one bulk event (``cnt_bulk_evt_t``: reason, packets,
+   bytes) and empties it; an event for the slot arriving in that cycle starts the slot
+   again. A non-empty slot is sent within NSLOT - 1 cycles of any other slot's grant, and its
+   source adds at most one event per cycle, so a slot never holds more than NSLOT events:
+   36 (Edge-switch), 20 (Lab-min). The bulk event's packet field is 7 bits (127) and its byte
+   field 21 bits (127 x 16,383), checked at elaboration against NSLOT, and a slot overflow is
+   asserted never to happen.
+
+The ingress drop bank adds the bulk event's packets and bytes in one pass (the increment
+of its pipeline is up to 22 bits), so ingress drops cost one RMW per cycle whatever the drop
+rate. An ingress drop is counted at most NSLOT + 3 core cycles after its FIFO entry becomes
+visible in the core domain.
+
+BM and PED share ``drop_core``. BM's admission drops take it first; PED holds its
+transmit-disabled drop event while BM's drop is valid (``busy``) and its four-slot event FIFO
+then holds further ones, and a discarded frame takes its final read only with room in that
+FIFO. Nothing is lost (PED's own assertion: the held event stays valid and stable). The wait
+is bounded: BM drops at most one frame per cycle, and only while frames arrive; on Lab-min a
+frame of at least 60 bytes takes at least four core words, so BM drops at most one frame
+every four cycles and PED waits at most one cycle. On Edge-switch a frame can end in every
+core word, so BM can drop in consecutive cycles, but only while the ingress side delivers a
+frame per cycle, which it can do only from stored frames: the MAC ports deliver at most 0.63
+frames per core cycle (eight ports, one 64-byte frame per eight ``rx_clk`` beats) and the CPU
+port 0.04, so a run of consecutive BM drops is at most (F + C) / (1 - 0.67) cycles, F the
+frames that the ingress FIFOs can hold (one core row each: 9 x 512 = 4,608) and C the
+descriptor credits (32): about 14,100 cycles. The wait is bounded but not short; in that
+time the frames of the ports with transmit disabled wait in their read contexts (such a
+context asks for no cell read while its final read has no room), and the other ports are not
+affected. This bound is derived here, not measured.
+The change that removes the wait entirely (PED's drop on its own event class and bank) is
+listed in "Known limitations".
+
+Snapshot
+--------
+
+One request captures every counter entry of every bank (the twelve banks above, histogram
+bins included) at one cycle, while events keep counting at full rate. A request is a write of
+TBL_OBS_CTRL entry 0 or a pulse on ``i_snap_req`` (for the capture buffer's counter freeze).
+The snapshot cycle is the cycle in which the request reaches the banks (the cycle after the
+table-access request pulse, or after the ``i_snap_req`` pulse); every event and access issued
+by a bank up to and including that cycle is in the snapshot, every later one is not. An event
+is issued by its bank in the cycle in which it is on ``i_evt`` (or deferred then, and counted
+as of that cycle). Watermarks are not counters and are not in the snapshot. A request during
+the init sweep is ignored.
+
+Per entry, each bank keeps a copy-pending flag (flops) and a snapshot RAM of its width:
+
+* At the request every flag is set in every bank in the same cycle, and the flags of the
+  deferred events that exist at that cycle are marked old (``def_old``, below).
+* The first operation of the bank's pipeline on a flagged entry (an event, an access, a drain
+  or a copy) clears the flag and writes the entry's value as of the snapshot cycle into the
+  snapshot RAM, in S3, beside the normal write back: the value before the operation's
+  increment, plus the entry's deferred event if that event is older than the snapshot.
+* A background copy in the bank's idle cycles (no access, event or drain) walks the entries
+  in order and issues a copy operation (an operation that adds nothing) for each one still
+  flagged, so untouched entries are copied too. It takes no slot that anything else wants
+  and stalls nothing; under a full-rate event stream on a bank it may not finish, which is
+  harmless: a snapshot read of an entry not yet copied is served from the live entry in the
+  same way (the read is itself the first operation on the entry).
+* A snapshot read is an access operation of the bank (a slot, as for a live read): it
+  returns the snapshot value computed in its pass if its entry was still flagged, else the
+  snapshot RAM word, read in S2 with the write of the operation one ahead forwarded.
+* A new request before the copy has finished sets every flag again: the older snapshot is
+  replaced by the new one. COPY_BUSY in TBL_OBS_CTRL entry 0 reads 1 while any flag of any
+  bank is set; software does not need to wait for it.
+
+Deferred events and the snapshot: an event deferred before or in the snapshot cycle is part
+of the snapshot, one deferred later is not; the flag ``def_old`` marks the first kind until
+the deferred event is counted. The operation that counts an old deferred event therefore
+adds two increments in parallel in S2 and S3: the snapshot value (base plus the old deferred
+event) and the new value (base plus every increment of the operation).
+
+Latency histograms and watermarks
+---------------------------------
+
+Histogram: for every dequeue (``deq_rsp``, at most one per cycle), latency = ``ts`` (the
+control unit's timestamp in the cycle of the dequeue response) minus ``deq_rsp.pkt.ts_enq``,
+modulo 2^32, in core cycles. The bin is the number of edges E0..E6 at or below the latency
+(0 to 7), so with ascending edges bin 0 is latency below E0, bin i is E(i-1) to E(i) - 1, bin
+7 is E6 and above; with edges out of order the rule stays the same. Pipeline: H1 the
+subtraction (one 32-bit add), H2 seven 32-bit compares against the edge registers, H3 the
+count of the compare bits and the event register; the event enters BANK_HIST (index
+``{qid, bin}``, one packet, no bytes) 3 cycles after the dequeue response. One dequeue per
+cycle is counted, so the bins follow line rate. An edge write takes effect for dequeues whose
+H2 stage is after the write.
+
+Watermarks: the per-queue occupancy in cells (``i_q_cells``, one count per global queue,
+from the queue manager) and the buffer-wide used cells (``i_buf_used``, from the buffer
+manager) are registered once; each cycle every entry's ``max`` register takes the registered
+occupancy when it is larger, from the cycle in which ``i_init_done`` is high on (a unit's
+occupancy outputs during its init sweep are not those of traffic: without this gate the
+buffer's highest occupancy read 256 cells, the whole Lab-min buffer, before any frame in the
+top-level test ``driver``).
+A read (or read and clear) of TBL_OBS_WM takes the entry's registers in the request cycle
+(``max`` including the registered occupancy of that cycle, that is the inputs up to the
+cycle before the request; ``cur`` the input of the cycle before the request); a clear writes
+``max`` with the registered occupancy in that cycle, which wins over the compare of the same
+cycle. The answer is on ``o_ta_rsp`` in cycle 2. Registers: total queues + 1 entries of 2 x (CELL_W + 1) bits
+(15-bit counts).
 
 Modules
 -------
@@ -71,25 +270,38 @@ Modules
 ================= =========================================================================
 Module            Function
 ================= =========================================================================
-ita_obs           request decode, access control, result sum, answer, init sweep, banks
+ita_obs           request decode, access control, result sum, answer, init sweep, snapshot
+                  request, banks, histogram front end, watermarks, control table
 ita_obs_cnt_bank  one bank: RAM, slot selection, deferred events, update pipeline with
-                  forwarding
-ita_obs_pkg       ``obs_cnt_t``, index layouts, banks, CLAIM_WAIT
+                  forwarding, snapshot flags, snapshot RAM and background copy
+ita_obs_hist      latency and bin of each dequeue (H1 to H3)
+ita_obs_wm        per-queue and buffer-wide watermark registers and their table
+ita_obs_pkg       ``obs_cnt_t``, ``obs_evt_t``, index layouts, banks, CLAIM_WAIT, edges
+ita_ing_evt       (ING) counting slots of the ingress drops and their bulk-event merge
 ================= =========================================================================
 
 Interfaces
 ----------
 
-============= ===== ==================================================================
+============= ===== ====================================================================
 Signal        Dir   Description
-============= ===== ==================================================================
+============= ===== ====================================================================
 i_clk         in    core clock
 i_rst_n       in    synchronous reset of the core domain
-i_evt         in    ``evt_bus_t``: seven ``cnt_evt_t`` sources, one event per cycle each
-i_ta_req      in    ``ta_req_t`` from CTL (write data unused: the tables are read only)
+i_evt         in    ``evt_bus_t``: eleven classes; ``drop_ing`` is a ``cnt_bulk_evt_t``
+i_ts          in    ``ts_t`` timestamp of the control unit
+i_deq_rsp     in    ``deq_rsp_t`` of the queue manager (histogram)
+i_q_cells     in    occupancy in cells per global queue, CELL_W + 1 bits each (from QM)
+i_buf_used    in    used cells of the whole buffer, CELL_W + 1 bits (from BM)
+i_snap_req    in    snapshot request pulse (capture buffer), 0 when unused
+i_init_done   in    every unit's init sweep done (the top's AND); watermarks start with it
+i_ta_req      in    ``ta_req_t`` from CTL
 o_ta_rsp      out   ``ta_rsp_t``, zero outside its one-cycle pulse
 o_init_done   out   init sweep finished (level)
-============= ===== ==================================================================
+============= ===== ====================================================================
+
+``cnt_bulk_evt_t`` (``ita_pkg``): ``vld``, ``idx`` (drop reason), ``pkts`` (7 bits, 1 or
+more when valid), ``bytes`` (21 bits).
 
 Pipeline and latency
 --------------------
@@ -99,70 +311,67 @@ Each bank has a four-stage update pipeline:
 ===== ===================================================================================
 Stage Work
 ===== ===================================================================================
-S0    slot selection (access, event, or drain of a deferred event) and RAM read issue
-S1    RAM read data; forwarding of the entry written in the previous cycle; increment: the
-      event's packet and bytes plus the entry's deferred event, if the operation takes it
-      (one 15-bit add)
-S2    low 32-bit halves: packets + 0 to 2, bytes + increment; carries registered
-S3    high 32-bit halves + carry; write back (zero for a clear); access result registered
+S0    slot selection (access, event, drain of a deferred event, or background copy) and
+      RAM read issue; copy-pending and old-deferred flags looked up
+S1    RAM data; forwarding of the entry written in the previous cycle; increments: the
+      event's packets and bytes plus the entry's deferred event if the operation takes it,
+      and the snapshot increment (the deferred event only if it is old)
+S2    low 32-bit halves of the new value and of the snapshot value, carries registered;
+      snapshot RAM read of a snapshot access
+S3    high 32-bit halves + carry; write back (zero for a clear); snapshot RAM write of an
+      entry copied; access result registered
 ===== ===================================================================================
 
-Each stage holds at most a RAM read plus a small multiplexer, or one 32-bit add behind a
-three-way multiplexer (S2) or a two-way one (S3), for the 625 MHz core clock. S0 adds to
-the slot selection the look-up of the event's and the access's deferred-event flags (a
-one-bit multiplexer over the bank's entries); the drain candidate comes from a register. S1
-adds a 15-bit add behind the deferred-byte store's output register.
-
-Access latency without events, in core cycles from the request pulse (cycle 0): cycle 1
-the bank issues the access (S0), cycles 2 to 4 S1 to S3, cycle 5 the bank's result register,
-cycle 6 the engine has collected every bank's result, cycle 7 the low halves of the sum,
-cycle 8 the answer on ``o_ta_rsp`` (high halves of the sum in the answer register).
-With events the access waits for a slot (below). An error answer (a write, or an index
-outside the layout or range) is on ``o_ta_rsp`` in cycle 1: the request decode (a table id
-compare and index compares against constants) drives the answer register directly.
+Access latency without events, in core cycles from the request pulse (cycle 0): cycle 1 the
+bank issues the access (S0), cycles 2 to 4 S1 to S3, cycle 5 the bank's result register,
+cycle 6 the engine has collected every bank's result, cycle 7 the low halves of the sum, cycle
+8 the answer on ``o_ta_rsp``. Snapshot reads take the same path and time. An error answer,
+is on ``o_ta_rsp`` in cycle 1; every answer of TBL_OBS_WM and TBL_OBS_CTRL in cycle 2.
 
 Access latency under events, any event rate up to one per cycle on every source: an access
-issues at the latest in cycle 17 + V and is answered at the latest in cycle 24 + V, where V
-is the number of deferred events (below) in its bank, or in its two banks for the
-drop-reason table, when it claims. V is at most the bank depth, so the bound is:
+issues at the latest in cycle 17 + V and is answered at the latest in cycle 24 + V, where V is
+the number of deferred events in its bank, or in its two banks for the drop-reason table, when
+it claims. V is at most the bank depth:
 
-================= ====================== ======================
-Table             Edge-switch            Lab-min
-================= ====================== ======================
-TBL_OBS_PORT_CNT  24 + 9 = 33 cycles     24 + 5 = 29 cycles
-TBL_OBS_Q_CNT     24 + 72 = 96 cycles    24 + 20 = 44 cycles
-TBL_OBS_DROP_CNT  24 + 64 = 88 cycles    24 + 64 = 88 cycles
-================= ====================== ======================
+==================== ====================== ======================
+Table                Edge-switch            Lab-min
+==================== ====================== ======================
+TBL_OBS_PORT_CNT     24 + 9 = 33 cycles     24 + 5 = 29 cycles
+TBL_OBS_Q_CNT        24 + 72 = 96 cycles    24 + 20 = 44 cycles
+TBL_OBS_DROP_CNT     24 + 64 = 88 cycles    24 + 64 = 88 cycles
+TBL_OBS_MC_CNT       24 + 72 = 96 cycles    24 + 20 = 44 cycles
+TBL_OBS_MC_DROP  24 + 32 = 56 cycles    24 + 32 = 56 cycles
+TBL_OBS_EM_CNT       24 + 8 = 32 cycles     24 + 8 = 32 cycles
+TBL_OBS_HIST         24 + 576 = 600 cycles  24 + 160 = 184 cycles
+==================== ====================== ======================
 
-Every figure is far below the default TA_TIMEOUT (4,096 cycles). Deferred events also drain
-in cycles with neither event nor access, one per such cycle: a run of V + 2 of them leaves
-no flag, so after a gap in the traffic the bound is cycle 24 again.
+Every figure is below the default TA_TIMEOUT (4,096 cycles). The background copy uses only
+cycles with neither event, access nor drain, so it does not change these bounds.
 
 RAMs
 ----
 
-Every bank is one ``ita_ram_1r1w`` of 128 bits, one read and one write per cycle, and one
-``ita_ram_1r1w`` of 14 bits (``len_t``) with the same depth for the bytes of the deferred
-events (read by the operation in S0, written by a deferral), beside one flag per entry in
-flops:
+Per bank one ``ita_ram_1r1w`` for the counters, one for the snapshot (same width and depth)
+and one for the deferred events' packets and bytes, beside three flags per entry in flops
+(deferred, old deferred, copy pending):
 
-============== ========================= ======================== =========================
-Bank           Edge-switch (W x D)       Lab-min (W x D)          Access rate
-============== ========================= ======================== =========================
-RX, TX         128 x 9 each              128 x 5 each             1 read + 1 write per cycle
-ENQ, DEQ,      128 x 72 each             128 x 20 each            1 read + 1 write per cycle
-QDROP
-DROP_ING,      128 x 32 each             128 x 32 each            1 read + 1 write per cycle
-DROP_CORE
-============== ========================= ======================== =========================
+=============== ======================= ======================= ========================
+Bank            Edge-switch (W x D)     Lab-min (W x D)         Access rate
+=============== ======================= ======================= ========================
+RX, TX          128 x 9 each            128 x 5 each            1 read + 1 write / cycle
+ENQ, DEQ,       128 x 72 each           128 x 20 each           1 read + 1 write / cycle
+QDROP, MC_COPY,
+MC_QDROP
+DROP_ING,       128 x 32 each           128 x 32 each           1 read + 1 write / cycle
+DROP_CORE,
+MC_DROP
+EM              128 x 8                 128 x 8                 1 read + 1 write / cycle
+HIST            64 x 576                64 x 160                1 read + 1 write / cycle
+=============== ======================= ======================= ========================
 
-In total 38,912 bits on Edge-switch (the three queue banks, 9,216 bits each, are above the
-wrapper's flop limit of 4,096 bits) and 13,824 bits on Lab-min. The deferred-event stores
-add 15 bits per entry (14 bits of bytes in the wrapper, which maps them to flops, and the
-flag):
-298 entries on Edge-switch (4,470 bits), 164 on Lab-min (2,460 bits). The RAM contents are
-never trusted: the init sweep clears the counters, and the reset clears the flags (a
-deferred byte count is read only under its flag).
+The snapshot RAMs double these figures. The RAM contents are never trusted: the init sweep
+clears the counters and the snapshot RAMs, the reset clears the flags (a deferred count is
+read only under its flag).
 
 Hazards and how they are resolved
 ---------------------------------
@@ -170,116 +379,115 @@ Hazards and how they are resolved
 * Read-modify-write on one entry by consecutive operations. The RAM returns the old word for
   a read of the address written in the same cycle, and an operation writes back three
   cycles after its read, so the RAM data of an operation misses up to three predecessors.
-  Their values are forwarded: in S1 the entry written in the previous cycle (the operation
-  three ahead); in S2 the low halves of the operation one ahead (registered in S3, zero if
-  it clears) or of the one two ahead (just written); in S2 the high halves of the one two
-  ahead; in S3 the high halves of the one one ahead (just written). The most recent match
-  wins, and the low and high halves always come from the same predecessor, so every event
-  counts, back-to-back events on one entry and carries across bit 32 included.
+  Their values are forwarded: in S1 the entry written in the previous cycle; in S2 the low
+  halves of the operation one ahead or of the one two ahead (just written); in S2 the high
+  halves of the one two ahead; in S3 the high halves of the one one ahead (just written). The
+  most recent match wins, and the low and high halves always come from the same predecessor.
+  The snapshot value uses the same forwarded base.
 * Read and clear against concurrent events: the access is one operation of the same
-  pipeline; it takes the forwarded value (every earlier event included), reports it, and
-  writes zero; a later event forwards from the zero. No event is lost or counted twice.
-* Slots. An event takes the RAM read port in its cycle. An access takes a cycle without an
-  event; once it has waited CLAIM_WAIT (16) cycles it claims a cycle with an event, and that
-  event is deferred: its bytes go into the bank's deferred-event store at its entry and the
-  entry's flag is set. Every later operation on a flagged entry takes the deferred event
-  along (one packet more, its bytes added to the increment) and clears the flag: the next
-  event on that entry, an access to it, or a drain, which issues a flagged entry alone in a
-  cycle with neither event nor access (the candidate is the lowest flagged entry other than
-  the previous candidate, found in groups of eight and registered; it is used only if still
-  flagged). So a deferred event is counted before anything later on its entry, and no
-  event is lost or counted twice (asserted).
-* Bounded claim. A cycle whose event finds its entry flagged is never claimed (the event
-  takes its deferred one along, so an entry never holds two deferred events), and a flag is
-  set only in the cycle in which an access issues, one access at a time. While an access
-  waits, every cycle that it cannot claim therefore clears a flag of its bank, and it issues
-  after at most V such cycles (V: flags set in its banks when it claims). The bound holds
-  for any event pattern at one event per cycle per source; no event is dropped, and no
-  search over a RAM is made (the flags are flops, looked up by the event's and the access's
-  index).
-* Why deferral per entry. With one RAM read port and an event in every cycle, the read
-  port is free only when two events of one entry are merged. A buffer of B displaced
-  events that merges same-entry events still starves under an event pattern that avoids
-  the B buffered entries (a bank with one or two entries more than B suffices), so a bound
-  that holds for every pattern needs room for a deferred event of about every entry; one
-  event per entry is enough, because a second event on a flagged entry merges with the
-  first and issues at once.
-* The access and the deferred event of its cycle. The deferred event is newer than the
-  access: the access reads (and clears) the entry without it, and the event counts after
-  it. A bank reports when the access could issue; the engine issues it in every bank of
-  the access in one cycle, so the two drop banks of a drop-reason entry are read (and
-  cleared) in the same cycle and the sum is the count of that cycle.
+  pipeline; it takes the forwarded value, reports it, and writes zero.
+* Slots and deferral. An event takes the RAM read port in its cycle. An access takes a cycle
+  without an event; once it has waited CLAIM_WAIT (16) cycles it claims a cycle with an
+  event, and that event is deferred into the bank's per-entry deferred store; every later
+  operation on that entry takes it along, a drain counts it alone in a cycle with nothing
+  else. A cycle whose event finds its entry flagged is never claimed, so an entry never holds
+  two deferred events and an access waits at most V cycles after it claims.
+* Snapshot and in-flight operations: operations issued up to the snapshot cycle are in the
+  pipeline's forwarding, so the first later operation on an entry sees them in its base.
+* Snapshot and deferred events: ``def_old`` (above); a deferral in the snapshot cycle itself
+  is marked old, one later is not.
+* Snapshot RAM read against its write: a snapshot access reads the snapshot RAM in S2; the
+  only write it can miss is that of the operation one ahead (in S3 in the same cycle), which
+  is forwarded. Writes of operations further ahead are in the RAM.
 * Two drop sources in one cycle: separate banks, summed at read.
-* A new request while one is in progress replaces it: the engine clears its pending and
-  collected state; a bank result or sum of the old request still in flight carries the old
-  tag and is not collected (bank results are matched by tag), and CTL ignores an answer
-  with an old tag. An err answer in the same cycle as the sum of a replaced request wins.
-* Power-up: in the first reset cycle the pipeline flops still hold their power-up state, so
-  the RAM enables are gated by the reset.
-
-Registers and tables served
----------------------------
-
-TBL_OBS_PORT_CNT (0x90), TBL_OBS_Q_CNT (0x91), TBL_OBS_DROP_CNT (0x92), read only. No
-registers.
+* A new request while one is in progress replaces it; results of the old one carry the old
+  tag and are not collected.
+* Power-up: the RAM enables are gated by the reset.
 
 Assertions
 ----------
 
 * ``ita_obs_cnt_bank``: every counted event is issued in its cycle or deferred; a deferral
   never overwrites a deferred event; every operation on a flagged entry takes its deferred
-  event; only an access defers an event; event, access and drain indices are in range; no
-  event arrives, no operation is in flight and no flag is set during the init sweep; an
-  access issues only when the bank is ready. The RAM wrappers check their addresses.
-* ``ita_obs``: pending and collected banks are within the banks of the access; no result
-  before its bank took the access; both drop banks issue an access in the same cycle; an
-  access is served by one bank or by both drop banks; the response bus is zero outside a
-  response; a request is a one-cycle pulse.
+  event; only an access defers an event; every operation on a copy-pending entry copies it;
+  event, access, drain and copy indices are in range; nothing happens during the init
+  sweep; an access issues only when the bank is ready.
+* ``ita_obs``: pending and collected banks are within the banks of the access; both drop
+  banks issue an access in the same cycle; the response bus is zero outside a response; a
+  request is a one-cycle pulse.
+* ``ita_ing_evt``: no counting slot overflows; every event popped is counted in a slot; the
+  bulk event's packet count is not zero; the reason is an ingress reason.
+* ``ita_ing_port``: no drop event finds its FIFO full.
 
 Known limitations
 -----------------
 
-* Access latency under load: bounded (see "Pipeline and latency"), but up to 24 + V cycles
-  rather than 8; V can reach the bank depth only under an event pattern that keeps avoiding
-  the flagged entries while accesses go on.
-* The bound costs the deferred-event stores (4,470 flop bits on Edge-switch) and a longer S0
-  path (the flag look-up before the slot selection); neither has been synthesized or timed.
+* Access latency under load: bounded, up to 24 + V cycles rather than 8.
+* The shared ``drop_core`` path makes PED's transmit-disabled drop wait up to about 14,100
+  cycles on Edge-switch under a sustained BM drop storm (bounded, no loss). Giving PED's drops
+  their own event class and bank removes the wait; that needs a change of ``evt_bus_t`` and of
+  the BM and PED units.
+* A snapshot costs one snapshot RAM per bank and the flags; COPY_BUSY can stay 1 under a
+  full-rate event stream on a bank (reads are correct meanwhile).
+* The deferred-event stores, the flag look-ups in S0 and the parallel snapshot adds in S2
+  have not been synthesized or timed.
 * An event with an index outside its bank is not counted (asserted, never expected).
-* Not in this engine: atomic snapshot of all counters at one cycle, per-queue watermarks,
-  latency histograms, the capture buffer (and its counter freeze), the packet tracer. These
-  are features of the observability unit in the requirements that this release does not
-  build.
-* Counter width: 64 bits; they wrap after 2^64 (not reachable in practice).
+* Counter width: 64 bits; they wrap after 2^64.
+* Not in this part of the unit: capture buffer (and its counter freeze, through
+  ``i_snap_req``), packet tracer.
 
 What was run
 ------------
 
-* Verilator 5.052 ``--lint-only -Wall`` with ``lint/verilator.vlt`` and slang on the whole
-  design (``ita_esw_edge`` and ``ita_esw_lab``), and on ``ita_obs`` alone for CFG_EDGE and
-  (through a local wrapper) CFG_LAB; Verible's format check on every file of ``rtl/obs``:
-  clean.
-* Yosys with the structural script of ``make elab`` (``read_slang --ignore-assertions``,
-  undriven-variable check, ``proc``, latch check, ``flatten``, ``check -assert``) on
-  ``ita_obs`` alone, both configurations: clean. ``make elab`` of the whole design was not
-  run.
-* The project's unit test of the counter engine (``make test TB=obs``, written by another
-  engineer from this chapter), both configurations, runs random, random2, carry, latency,
-  err_latency and starve: 12 of 12 pass. The latency run checks cycle 8 without events and
-  at most 26 cycles for the first access under full load; err_latency checks the error
-  answer in cycle 1; starve checks three accesses to one bank under an event on every
-  source in every cycle for longer than TA_TIMEOUT (24 cycles each).
-* An adversarial variant of that bench (outside the project, not in the test suite), both
-  configurations, two seeds: events chosen each cycle to avoid the flagged entries while
-  accesses go on (so that the flags of a bank fill up to depth - 1), then, from the claim
-  cycle, chosen to hit flagged entries; and a pattern in which an access finds its own
-  entry flagged by an earlier claim (60 times per run). Worst latencies measured: 28 and 32
-  (port table, Lab-min and Edge-switch), 43 and 95 (queue table), 55 (drop-reason table,
-  both banks blocked in the same cycles), each within the bound of "Pipeline and latency";
-  every count exact at the end. Four faults planted one at a time in copies of the bank
-  (deliberate test faults: an access not taking its entry's deferred event, the deferred
-  packet not added, a claim allowed on a cycle whose event takes a deferred one, a deferral
-  that sets no flag): the project's bench found the last three (counts or assertions) and
-  missed the first, which only the adversarial variant reaches (by the counts and by the
-  assertion on deferred events).
-* Not run: formal proofs, coverage, synthesis and timing; the depth of the S0 path (flag
-  look-up, slot selection, RAM address) is estimated, not timed.
+On the RTL of this chapter (Verilator 5.052, random initial state, assertions on):
+
+* Lint: Verilator ``--lint-only -Wall`` with ``lint/verilator.vlt`` and slang on
+  ``ita_esw_edge`` and ``ita_esw_lab``: clean; Verible's format check on every file of
+  ``rtl/obs`` and on ``rtl/ing/ita_ing_evt.sv``: clean. ``make elab`` (both configurations):
+  passes.
+* The project's unit bench (``make test TB=obs``), written from the earlier counter-engine
+  chapter: every run fails in both configurations, for four reasons of that chapter that
+  this one changes, none of them a miscount: the bench drives ``drop_ing`` with a
+  ``cnt_evt_t`` value (now a ``cnt_bulk_evt_t``, so its bits land in the wrong fields), it
+  expects the init sweep to last the old deepest bank (now the histogram bank), index bit
+  16 to be refused (now SNAP) and ids 0x93 to 0x98 to be unowned. With those four points
+  changed in a copy of the bench (outside the project), the nine runs of ``tb.mk`` pass in
+  both configurations (18 of 18).
+* Development tests on that copy (outside the project, not in the test suite):
+  a snapshot test (events on every source at up to one per cycle, bulk ingress drops of 1
+  to 127 frames and up to 21-bit bytes, snapshot requests, among them requests replaced a
+  few cycles later and requests right after live reads that claimed slots under full load,
+  so that deferred events older than the snapshot exist; every snapshot entry of the
+  port, queue and drop-reason tables read twice and compared with the model's totals at the
+  snapshot cycle; COUNT; COPY_BUSY on the idle engine): Lab-min seeds 1 to 3 and Edge-switch
+  seed 7, 30 and 20 rounds, no error (and five and three seeds without the rounds that force
+  old deferred events, no error); and a test of the new classes (replicator copies,
+  copy drops, maintenance events, histogram bins with programmed edges including latencies
+  that wrap, watermarks of every queue and of the buffer with read and clear, the control
+  table's edges and error answers, snapshot reads of the new tables): both configurations,
+  no error. Three faults planted one at a time in copies of the RTL (deliberate test faults:
+  the old deferred event left out of the snapshot value, the snapshot RAM forwarding
+  removed, the copy-pending flags not set by a request) were each found by the snapshot
+  test (the second on one of two seeds only).
+* The top-level test ``driver`` (``make test TB=top``, run ``driver``, chapter "Registers")
+  reads every port, queue and drop counter, the snapshot, the histogram bins and the
+  watermarks of Lab-min through the C driver, against the reference model: passes. On
+  Edge-switch the run did not end within the run script's wall-clock limit (900 s) on a
+  loaded machine; run by hand without the limit (on an earlier build, before the watermark
+  gate and the watermark checks), its own checks passed but the log holds assertion
+  failures of the prefix-match engine and of the dispatcher, so it counts as failed. The other
+  top-level runs of ``make test TB=top CFG=lab`` that pass before this chapter's RTL still
+  pass; the runs that fail do so on units outside this chapter (the README's known issues).
+* The ingress aggregator's bench (``make test TB=ing``) connects ``o_evt_drop_ing`` to a
+  ``cnt_evt_t`` and counts one frame per event; with that signal a ``cnt_bulk_evt_t`` and the
+  count taken from ``pkts`` in a copy of the bench (outside the project), its storm of
+  one-beat runts with tvalid held high on three ports (4,500 runts in 2,404 core cycles,
+  Lab-min) counts every runt, packets and bytes, and no ``evt_lost`` flag is set; the run
+  ``tbl`` of that bench still fails, because it requires the old loss (fewer events than
+  runts and the flags set). The other ten runs pass (Lab-min).
+* A development top-level test (outside the project): one-beat runt frames (4 to 8 bytes)
+  with tvalid held high on every MAC port, one good frame every 200 (Lab-min, 12,000 frames
+  in all): the 11,940 runts counted exactly as DROP_RUNT, every counter equal to the model's
+  (strict), no assertion failed.
+* Not run: formal proofs, coverage, synthesis and timing of the new logic (the second adder
+  pair in S2, the flag look-ups in S0, the 36-input arbiter of the ingress counting slots).

@@ -184,8 +184,12 @@ TA_CTRL starts the access and completes (BVALID) only when the access has ended:
   A table id that no unit owns always ends this way.
 
 An AXI read issued while a TA_CTRL write is waiting is answered after the access ends. Each
-access carries a new 4-bit tag (incremented by one per access, first access tag 1); an
-answer with another tag (a late answer to an access that timed out) is ignored.
+access carries a new 16-bit tag (incremented by one per access, first access tag 1); an
+answer with another tag (a late answer to an access that timed out) is ignored. A late
+answer cannot end a later access: two accesses with the same tag are 65,536 accesses apart,
+and every access takes at least the register round trip (more than 7 core cycles), so they
+are more than 450,000 core cycles apart, while every unit answers within the bound its
+chapter states (all of them far below that).
 
 TA_CTRL (0x0100, RW)
   ===== ====== ====== ===================================================================
@@ -224,7 +228,7 @@ TA_STATUS (0x010C, RO)
   0     DONE    0      the last access was answered by its unit
   1     ERR     0      ... and the answer carried the error flag
   2     TIMEOUT 0      the last access timed out
-  11:8  TAG     0      tag of the last access
+  23:8  TAG     0      tag of the last access
   ===== ======= ====== ==================================================================
 
   DONE, ERR and TIMEOUT are cleared when an access starts and set when it ends.
@@ -239,24 +243,42 @@ TA_RDATA0..3 (0x0120 to 0x012C, RO)
   answers (also with its error flag), set to 0 when an access times out.
 
 Tables and their data layouts are defined by the owning units in their chapters. The
-counter tables of the observability unit:
+tables of the observability unit (chapter "Observability unit"); SNAP is index bit 16 and
+selects the snapshot copy of a counter entry:
 
-================= ==== ================================== ===================================
-Table             Id   Index                              Data
-================= ==== ================================== ===================================
-TBL_OBS_PORT_CNT  0x90 ``{dir[4], port[3:0]}``; dir 0 rx,  bits 63:0 packets,
-                       1 tx; port 0 to CFG.NPORTS          bits 127:64 bytes
-                       (CFG.NPORTS is the CPU port)
-TBL_OBS_Q_CNT     0x91 ``{kind[8:7], qid[6:0]}``; kind 0   as above
-                       enqueue, 1 dequeue, 2 drop; qid
-                       = port * CFG.NQUEUES + queue
-TBL_OBS_DROP_CNT  0x92 ``reason[4:0]`` (ita_pkg            as above
-                       ``drop_reason_e``)
-================= ==== ================================== ===================================
+==================== ==== ================================= ================================
+Table                Id   Index                             Data
+==================== ==== ================================= ================================
+TBL_OBS_PORT_CNT     0x90 ``{snap[16], dir[4], port[3:0]}``; bits 63:0 packets,
+                          dir 0 rx, 1 tx; port 0 to         bits 127:64 bytes
+                          CFG.NPORTS (the CPU port)
+TBL_OBS_Q_CNT        0x91 ``{snap[16], kind[8:7],           as above
+                          qid[6:0]}``; kind 0 enqueue, 1
+                          dequeue, 2 drop; qid = port *
+                          CFG.NQUEUES + queue
+TBL_OBS_DROP_CNT     0x92 ``{snap[16], reason[4:0]}``       as above
+                          (ita_pkg ``drop_reason_e``)
+TBL_OBS_MC_CNT       0x93 ``{snap[16], kind[8:7],           as above
+                          qid[6:0]}``; kind 0 copy
+                          enqueued, 1 copy dropped
+TBL_OBS_MC_DROP  0x94 ``{snap[16], reason[4:0]}``       as above
+TBL_OBS_EM_CNT       0x95 ``{snap[16], event[2:0]}``        bits 63:0 events
+                          (ita_pkg ``em_evt_e``)
+TBL_OBS_HIST         0x96 ``{snap[16], qid[9:3],            bits 63:0 dequeues in the bin
+                          bin[2:0]}``
+TBL_OBS_WM           0x97 ``{buf[7], qid[6:0]}``; buf 1:    bits 15:0 highest occupancy
+                          whole buffer (qid 0)              (cells), bits 31:16 occupancy
+                                                            now
+TBL_OBS_CTRL         0x98 ``entry[2:0]``; 0 snapshot        entry 0: bit 0 COPY_BUSY, bits
+                          (a write requests one), 1 to 7    15:8 COUNT, bits 63:32 TS;
+                          histogram edges E0 to E6          entries 1 to 7: bits 31:0 edge
+==================== ==== ================================= ================================
 
-The counter tables are read only (a write is answered with the error flag, so ``SLVERR``), an
-index outside the layout or range is answered with the error flag, and CLR reads and clears
-the entry atomically. See the chapter "Observability unit: counter engine".
+The counter tables (0x90 to 0x96) are read only (a write is answered with the error flag, so
+``SLVERR``), an index outside the layout or range is answered with the error flag, and CLR
+reads and clears the entry atomically (refused on a snapshot read). TBL_OBS_WM takes CLR as
+"set the highest occupancy to the occupancy now". Table ids 0x99 to 0x9F are reserved for the
+capture buffer and the packet tracer of the same unit.
 
 Interrupts
 ----------
@@ -274,7 +296,14 @@ Bit   Event             Unit   Source
 5     INIT_DONE         CTL    STATUS.INIT_DONE rose (set by CTL itself)
 6     PED_UNDERRUN      PED    egress underrun (never expected)
 7     RSV_TRAP          RSV    a frame was trapped to the CPU port
-31:8  reserved          none   set only by the unit inputs of future events or IRQ_SET
+8     EM_LEARN_FAIL     EM     the learn engine found no free entry for a new address
+9     EM_LEARN_NTF      EM     the learn-notify queue reached its programmed fill level
+10    EM_AGE_OUT        EM     the aging sweeper removed an entry (notify enabled)
+11    LPM_DRAINED       LPM    every lookup that could see a replaced trie pointer has left
+12    OBS_CAPTURE       OBS    capture buffer triggered (or filled, one-shot)
+13    OBS_TRACE         OBS    a traced frame's last trace record was written
+14    MCR_DROP          MCR    the replicator dropped a copy
+31:15 reserved          none   set only by IRQ_SET
 ===== ================= ====== =========================================================
 
 Interrupt units (``u`` of the per-unit registers and the IRQ_SUMMARY bit):
@@ -289,6 +318,9 @@ u Unit   Event bits
 4 BM     2, 3 (0x0000_000C)
 5 PED    6 (0x0000_0040)
 = ====== ===========================
+
+Event bits 8 to 14 belong to no interrupt unit yet: they are in IRQ_STATUS, IRQ_MASK,
+IRQ_PENDING and IRQ_SUMMARY.ANY, but in no IRQ_UNIT register and no IRQ_SUMMARY.UNIT bit.
 
 An event pulse sets its IRQ_STATUS bit the next core cycle; an event in the same cycle as a
 W1C write of its bit leaves the bit set. The interrupt output ``o_irq`` (level, active high,
@@ -364,6 +396,18 @@ PORT_MAX_LEN(p) (0x1004 + 16p, RW)
 
 What was checked
 ----------------
+
+The C header ``sw/ita_esw_regs.h`` is checked against the RTL packages by the top-level test
+``driver`` (``make test TB=top``, run ``driver``): every register address and constant of
+``ita_regs_pkg`` that the test lists, every member of ``table_id_e``, ``drop_reason_e``,
+``trap_reason_e``, ``irq_bit_e`` and ``em_evt_e`` by its own name, and the observability
+unit's snapshot index bit and histogram sizes (156 names) are compared with the header's
+value of the same name through DPI-C; a missing name or a different value fails the run.
+The same run drives the C driver of ``sw/`` (bring-up, port enables, a MAC entry, every
+port, queue and drop counter, the snapshot, the histogram bins and edges) through DPI-C on
+the whole switch; it passes on Lab-min. ``make sw`` compiles the driver and the header
+with warnings as errors (C99 and C++). Register fields other than those listed in the test
+are not compared.
 
 The register map of this chapter was exercised on the RTL with a development bench of the
 control unit (not part of the project's test suite) in both configurations: reset values of

@@ -164,6 +164,122 @@ int ita_drop_counter(const ita_dev_t *dev, unsigned reason, int clear, ita_cnt_t
   return ita_counter_read(dev, ITA_TBL_OBS_DROP_CNT, ITA_OBS_DROP_IDX(reason), clear, cnt);
 }
 
+int ita_mc_counter(const ita_dev_t *dev, unsigned kind, unsigned qid, int clear, ita_cnt_t *cnt) {
+  if (kind > ITA_MCNT_QDROP || qid > 0x7Fu) {
+    return ITA_ERR_ARG;
+  }
+  return ita_counter_read(dev, ITA_TBL_OBS_MC_CNT, ITA_OBS_MC_IDX(kind, qid), clear, cnt);
+}
+
+int ita_mc_drop_counter(const ita_dev_t *dev, unsigned reason, int clear, ita_cnt_t *cnt) {
+  if (reason >= ITA_NUM_DROP_REASONS) {
+    return ITA_ERR_ARG;
+  }
+  return ita_counter_read(dev, ITA_TBL_OBS_MC_DROP, ITA_OBS_DROP_IDX(reason), clear, cnt);
+}
+
+int ita_em_counter(const ita_dev_t *dev, unsigned event, int clear, ita_cnt_t *cnt) {
+  if (event > 7u) {
+    return ITA_ERR_ARG;
+  }
+  return ita_counter_read(dev, ITA_TBL_OBS_EM_CNT, ITA_OBS_EM_IDX(event), clear, cnt);
+}
+
+int ita_snapshot(const ita_dev_t *dev) {
+  static const uint32_t zero[ITA_TA_DATA_WORDS] = {0u, 0u, 0u, 0u};
+  return ita_table_write(dev, ITA_TBL_OBS_CTRL, ITA_OBS_CTRL_SNAP, zero);
+}
+
+int ita_snapshot_status(const ita_dev_t *dev, int *busy, unsigned *count, uint32_t *ts) {
+  uint32_t d[ITA_TA_DATA_WORDS];
+  int rc = ita_table_read(dev, ITA_TBL_OBS_CTRL, ITA_OBS_CTRL_SNAP, 0, d);
+  if (rc == ITA_OK) {
+    *busy = (d[0] & ITA_OBS_SNAP_BUSY) != 0u;
+    *count = (d[0] >> ITA_OBS_SNAP_COUNT_SHIFT) & ITA_OBS_SNAP_COUNT_MASK;
+    *ts = d[1];
+  }
+  return rc;
+}
+
+int ita_counter_snap(const ita_dev_t *dev, uint32_t table, uint32_t index, ita_cnt_t *cnt) {
+  if ((index & ITA_OBS_SNAP) != 0u) {
+    return ITA_ERR_ARG;
+  }
+  return ita_counter_read(dev, table, index | ITA_OBS_SNAP, 0, cnt);
+}
+
+int ita_hist_edge(const ita_dev_t *dev, unsigned edge, uint32_t cycles) {
+  uint32_t d[ITA_TA_DATA_WORDS] = {0u, 0u, 0u, 0u};
+  if (edge >= ITA_HIST_EDGES) {
+    return ITA_ERR_ARG;
+  }
+  d[0] = cycles;
+  return ita_table_write(dev, ITA_TBL_OBS_CTRL, ITA_OBS_CTRL_EDGE(edge), d);
+}
+
+int ita_hist_bin(const ita_dev_t *dev, unsigned qid, unsigned bin, int clear, uint64_t *count) {
+  ita_cnt_t c;
+  int rc;
+  if (qid > 0x7Fu || bin >= ITA_HIST_BINS) {
+    return ITA_ERR_ARG;
+  }
+  rc = ita_counter_read(dev, ITA_TBL_OBS_HIST, ITA_OBS_HIST_IDX(qid, bin), clear, &c);
+  if (rc == ITA_OK) {
+    *count = c.packets;
+  }
+  return rc;
+}
+
+int ita_watermark(const ita_dev_t *dev, unsigned qid, int clear, uint32_t *max, uint32_t *cur) {
+  uint32_t d[ITA_TA_DATA_WORDS];
+  uint32_t index;
+  int rc;
+  if (qid != ITA_WM_BUFFER && qid > 0x7Fu) {
+    return ITA_ERR_ARG;
+  }
+  index = (qid == ITA_WM_BUFFER) ? ITA_OBS_WM_BUF_IDX : ITA_OBS_WM_IDX(qid);
+  rc = ita_table_read(dev, ITA_TBL_OBS_WM, index, clear, d);
+  if (rc == ITA_OK) {
+    *max = (d[0] >> ITA_OBS_WM_MAX_SHIFT) & ITA_OBS_WM_MASK;
+    *cur = (d[0] >> ITA_OBS_WM_CUR_SHIFT) & ITA_OBS_WM_MASK;
+  }
+  return rc;
+}
+
+/* Entry data (chapter "Exact-match engine", table access), LSB first: dest.index 9:0,
+ * dest.kind 11:10, key.mac 59:12, key.vid 71:60, copy_cpu 72, mirror 73, is_static 74,
+ * valid 75. */
+int ita_mac_write(const ita_dev_t *dev, uint32_t table, uint32_t index,
+                  const ita_mac_entry_t *e) {
+  uint32_t d[ITA_TA_DATA_WORDS] = {0u, 0u, 0u, 0u};
+  uint64_t lo;
+  uint32_t hi;
+  if (table != ITA_TBL_EM_BUCKET0 && table != ITA_TBL_EM_BUCKET1 && table != ITA_TBL_EM_CAM) {
+    return ITA_ERR_ARG;
+  }
+  if (e->dest_kind > 3u || e->dest_index > 0x3FFu || e->vid > 0xFFFu ||
+      (e->mac >> 48) != 0u) {
+    return ITA_ERR_ARG;
+  }
+  /* bits 63:0 and bits 75:64 */
+  lo = (uint64_t)e->dest_index | ((uint64_t)e->dest_kind << 10) | (e->mac << 12) |
+       ((uint64_t)e->vid << 60);
+  hi = ((uint32_t)e->vid >> 4) | ((e->copy_cpu ? 1u : 0u) << 8) | ((e->mirror ? 1u : 0u) << 9) |
+       ((e->is_static ? 1u : 0u) << 10) | (1u << 11);
+  d[0] = (uint32_t)(lo & 0xFFFFFFFFu);
+  d[1] = (uint32_t)(lo >> 32);
+  d[2] = hi;
+  return ita_table_write(dev, table, index, d);
+}
+
+int ita_mac_clear(const ita_dev_t *dev, uint32_t table, uint32_t index) {
+  static const uint32_t zero[ITA_TA_DATA_WORDS] = {0u, 0u, 0u, 0u};
+  if (table != ITA_TBL_EM_BUCKET0 && table != ITA_TBL_EM_BUCKET1 && table != ITA_TBL_EM_CAM) {
+    return ITA_ERR_ARG;
+  }
+  return ita_table_write(dev, table, index, zero);
+}
+
 int ita_port_enable(const ita_dev_t *dev, unsigned port, int rx_en, int tx_en) {
   uint32_t v = (rx_en ? ITA_PORT_CTRL_RX_EN : 0u) | (tx_en ? ITA_PORT_CTRL_TX_EN : 0u);
   return ita_reg_write(dev, ITA_REG_PORT_CTRL(port), v);

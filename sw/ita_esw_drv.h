@@ -69,6 +69,40 @@ int ita_queue_counter(const ita_dev_t *dev, unsigned kind, unsigned qid, int cle
                       ita_cnt_t *cnt);
 int ita_drop_counter(const ita_dev_t *dev, unsigned reason, int clear, ita_cnt_t *cnt);
 
+/* Replicator, copy drop and exact-match maintenance counters (chapter "Observability unit") */
+int ita_mc_counter(const ita_dev_t *dev, unsigned kind, unsigned qid, int clear, ita_cnt_t *cnt);
+int ita_mc_drop_counter(const ita_dev_t *dev, unsigned reason, int clear, ita_cnt_t *cnt);
+int ita_em_counter(const ita_dev_t *dev, unsigned event, int clear, ita_cnt_t *cnt);
+
+/* Snapshot: one request captures every counter at one cycle; ita_counter_snap() reads the
+ * snapshot copy of a counter entry (index as for ita_counter_read). */
+int ita_snapshot(const ita_dev_t *dev);
+int ita_snapshot_status(const ita_dev_t *dev, int *busy, unsigned *count, uint32_t *ts);
+int ita_counter_snap(const ita_dev_t *dev, uint32_t table, uint32_t index, ita_cnt_t *cnt);
+
+/* Latency histogram: bin edges E0..E6 in core cycles, and one bin of one queue. */
+int ita_hist_edge(const ita_dev_t *dev, unsigned edge, uint32_t cycles);
+int ita_hist_bin(const ita_dev_t *dev, unsigned qid, unsigned bin, int clear, uint64_t *count);
+
+/* Occupancy watermark of a queue (qid) or of the whole buffer (qid = ITA_WM_BUFFER), cells;
+ * clear != 0 restarts the maximum from the occupancy now. */
+#define ITA_WM_BUFFER 0xFFFFu
+int ita_watermark(const ita_dev_t *dev, unsigned qid, int clear, uint32_t *max, uint32_t *cur);
+
+/* MAC table entry (exact-match engine) at a place of TBL_EM_BUCKET0/1 or TBL_EM_CAM. */
+typedef struct {
+  uint64_t mac;        /* 48-bit address, first byte on the wire in bits 47:40 */
+  unsigned vid;        /* VLAN id */
+  unsigned dest_kind;  /* 0 port, 1 group, 2 discard, 3 trap */
+  unsigned dest_index; /* port id or group index */
+  int is_static;
+  int mirror;
+  int copy_cpu;
+} ita_mac_entry_t;
+int ita_mac_write(const ita_dev_t *dev, uint32_t table, uint32_t index,
+                  const ita_mac_entry_t *e);
+int ita_mac_clear(const ita_dev_t *dev, uint32_t table, uint32_t index);
+
 /* Port configuration */
 int ita_port_enable(const ita_dev_t *dev, unsigned port, int rx_en, int tx_en);
 int ita_port_max_len(const ita_dev_t *dev, unsigned port, uint32_t bytes);

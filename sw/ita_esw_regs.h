@@ -4,7 +4,9 @@
  * Byte addresses in a 16-bit address space, 32-bit registers, word aligned. An address not
  * listed here is unmapped: a read returns 0 with SLVERR, a write is ignored with SLVERR.
  * Hand-written and kept in step with the register package of the RTL (ita_regs_pkg) and the
- * table ids, drop reasons and interrupt bits of the interface package (ita_pkg); the
+ * table ids, drop and trap reasons and interrupt bits of the interface package (ita_pkg); the
+ * top-level test "driver" compares every register address, table id, drop and trap reason
+ * and interrupt bit of those packages with the values here and fails on a difference. The
  * specification chapter "Registers" describes every register and field.
  */
 #ifndef ITA_ESW_REGS_H
@@ -79,7 +81,7 @@
 #define ITA_TA_STATUS_ERR          (1u << 1)
 #define ITA_TA_STATUS_TIMEOUT      (1u << 2)
 #define ITA_TA_STATUS_TAG_SHIFT    8u
-#define ITA_TA_STATUS_TAG_MASK     0xFu
+#define ITA_TA_STATUS_TAG_MASK     0xFFFFu
 
 /* Table ids (TA_CTRL.TABLE), as ita_pkg::table_id_e */
 #define ITA_TBL_NONE               0x00u
@@ -87,37 +89,84 @@
 #define ITA_TBL_EM_BUCKET0         0x10u
 #define ITA_TBL_EM_BUCKET1         0x11u
 #define ITA_TBL_EM_CAM             0x12u
+#define ITA_TBL_EM_LEARNQ          0x13u
+#define ITA_TBL_EM_CFG             0x14u
 #define ITA_TBL_LPM_NODE           0x20u
 #define ITA_TBL_LPM_ROOT           0x21u
+#define ITA_TBL_LPM_STATUS         0x22u
 #define ITA_TBL_RSV_VLAN           0x30u
 #define ITA_TBL_RSV_PORT           0x31u
 #define ITA_TBL_RSV_PCP_MAP        0x32u
 #define ITA_TBL_RSV_DSCP_MAP       0x33u
 #define ITA_TBL_RSV_NHOP           0x34u
 #define ITA_TBL_RSV_GROUP          0x35u
+#define ITA_TBL_RSV_CONFIG         0x36u
 #define ITA_TBL_MCR_LIST           0x40u
+#define ITA_TBL_MCR_STATUS         0x41u
 #define ITA_TBL_BM_CELL            0x50u
 #define ITA_TBL_BM_LINK            0x51u
 #define ITA_TBL_BM_STATUS          0x52u
+#define ITA_TBL_BM_QADM            0x53u
+#define ITA_TBL_BM_PADM            0x54u
+#define ITA_TBL_BM_ADM             0x55u
 #define ITA_TBL_QM_QUEUE           0x60u
 #define ITA_TBL_QM_PD              0x61u
 #define ITA_TBL_SCH_QUEUE          0x70u
 #define ITA_TBL_SCH_PORT           0x71u
+#define ITA_TBL_SCH_STATE          0x72u
 #define ITA_TBL_PED_NHOP           0x80u
 #define ITA_TBL_OBS_PORT_CNT       0x90u
 #define ITA_TBL_OBS_Q_CNT          0x91u
 #define ITA_TBL_OBS_DROP_CNT       0x92u
+#define ITA_TBL_OBS_MC_CNT         0x93u
+#define ITA_TBL_OBS_MC_DROP        0x94u
+#define ITA_TBL_OBS_EM_CNT         0x95u
+#define ITA_TBL_OBS_HIST           0x96u
+#define ITA_TBL_OBS_WM             0x97u
+#define ITA_TBL_OBS_CTRL           0x98u
 
-/* Counter tables: index layout; data = {bytes[63:0], packets[63:0]}, packets in words 0-1 */
+/* Counter tables (0x90 to 0x96): index layout; data = {bytes[63:0], packets[63:0]}, packets
+ * in words 0-1. ITA_OBS_SNAP in the index reads the snapshot copy of the entry. */
+#define ITA_OBS_SNAP               (1u << 16)
 #define ITA_OBS_PORT_IDX(dir, port) ((((unsigned)(dir) & 1u) << 4) | ((unsigned)(port) & 0xFu))
 #define ITA_OBS_Q_IDX(kind, qid)    ((((unsigned)(kind) & 3u) << 7) | ((unsigned)(qid) & 0x7Fu))
 #define ITA_OBS_DROP_IDX(reason)    ((unsigned)(reason) & 0x1Fu)
+#define ITA_OBS_MC_IDX(kind, qid)   ((((unsigned)(kind) & 3u) << 7) | ((unsigned)(qid) & 0x7Fu))
+#define ITA_OBS_EM_IDX(event)       ((unsigned)(event) & 0x7u)
+#define ITA_OBS_HIST_IDX(qid, bin)  ((((unsigned)(qid) & 0x7Fu) << 3) | ((unsigned)(bin) & 0x7u))
+#define ITA_OBS_WM_IDX(qid)         ((unsigned)(qid) & 0x7Fu)
+#define ITA_OBS_WM_BUF_IDX          (1u << 7)
 #define ITA_PCNT_RX                0u
 #define ITA_PCNT_TX                1u
 #define ITA_QCNT_ENQ               0u
 #define ITA_QCNT_DEQ               1u
 #define ITA_QCNT_DROP              2u
+#define ITA_MCNT_COPY              0u
+#define ITA_MCNT_QDROP             1u
 #define ITA_NUM_DROP_REASONS       32u
+#define ITA_HIST_BINS              8u
+#define ITA_HIST_EDGES             7u
+
+/* TBL_OBS_WM data word 0: highest occupancy since the last clear, occupancy now (cells) */
+#define ITA_OBS_WM_MAX_SHIFT       0u
+#define ITA_OBS_WM_CUR_SHIFT       16u
+#define ITA_OBS_WM_MASK            0xFFFFu
+
+/* TBL_OBS_CTRL entries: 0 snapshot (a write requests one), 1 + e histogram bin edge e */
+#define ITA_OBS_CTRL_SNAP          0u
+#define ITA_OBS_CTRL_EDGE(e)       (1u + ((unsigned)(e) & 0x7u))
+#define ITA_OBS_SNAP_BUSY          (1u << 0)     /* data word 0 */
+#define ITA_OBS_SNAP_COUNT_SHIFT   8u            /* data word 0 */
+#define ITA_OBS_SNAP_COUNT_MASK    0xFFu
+/* data word 1 holds the timestamp of the snapshot cycle */
+
+/* Exact-match maintenance events, as ita_pkg::em_evt_e (TBL_OBS_EM_CNT index) */
+#define ITA_EMEV_LEARN_INSERT      0u
+#define ITA_EMEV_LEARN_MOVE        1u
+#define ITA_EMEV_LEARN_FAIL        2u
+#define ITA_EMEV_LEARN_QFULL       3u
+#define ITA_EMEV_LEARN_DUP         4u
+#define ITA_EMEV_AGE_OUT           5u
 
 /* Drop reasons, as ita_pkg::drop_reason_e */
 #define ITA_DROP_NONE              0u
@@ -137,11 +186,23 @@
 #define ITA_DROP_BUF_EXHAUSTED     14u
 #define ITA_DROP_NO_DESCRIPTOR     15u
 #define ITA_DROP_EMPTY_GROUP       16u
-#define ITA_DROP_REPLICATION       17u
-#define ITA_DROP_ROUTING           18u
+#define ITA_DROP_NEXT_HOP          17u
+#define ITA_DROP_IP_EXCEPTION      18u
 #define ITA_DROP_TX_DISABLED       19u
 #define ITA_DROP_INJECT_HEADER     20u
 #define ITA_DROP_SRC_DISCARD       21u
+
+/* Trap and copy reasons, as ita_pkg::trap_reason_e (trap header byte 0) */
+#define ITA_TRAP_NONE              0u
+#define ITA_TRAP_RESERVED_MC       1u
+#define ITA_TRAP_EM_ENTRY          2u
+#define ITA_TRAP_TTL_EXPIRED       3u
+#define ITA_TRAP_ROUTE             4u
+#define ITA_TRAP_ROUTER_MAC        5u
+#define ITA_TRAP_COPY              6u
+#define ITA_TRAP_INJECT_DIRECTED   7u
+#define ITA_TRAP_NO_ROUTE          8u
+#define ITA_TRAP_IP_EXCEPTION      9u
 
 /* ---------------------------------------------------------------------------------------- */
 /* Interrupts: event bits, the same positions in every interrupt register                   */
@@ -165,6 +226,13 @@
 #define ITA_IRQ_INIT_DONE          (1u << 5)
 #define ITA_IRQ_PED_UNDERRUN       (1u << 6)
 #define ITA_IRQ_RSV_TRAP           (1u << 7)
+#define ITA_IRQ_EM_LEARN_FAIL      (1u << 8)
+#define ITA_IRQ_EM_LEARN_NTF       (1u << 9)
+#define ITA_IRQ_EM_AGE_OUT         (1u << 10)
+#define ITA_IRQ_LPM_DRAINED        (1u << 11)
+#define ITA_IRQ_OBS_CAPTURE        (1u << 12)
+#define ITA_IRQ_OBS_TRACE          (1u << 13)
+#define ITA_IRQ_MCR_DROP           (1u << 14)
 
 /* Units, as they index the per-unit registers and the summary bits */
 #define ITA_IRQ_UNIT_CTL           0u

@@ -8,7 +8,8 @@
 // (ita_ing_rdr) reads the picked frames' rows, up to two a cycle at a frame boundary, and the
 // packer (ita_ing_pack) places them on the core bus with aligned starts on 8-byte lanes and
 // shared words, SOP metadata and end and error marks (ita_pkg::core_ctl_t). Drop events of
-// all sources are merged onto o_evt_drop_ing (ita_ing_evt); ita_ing_tbl serves TBL_ING_PORT.
+// all sources are counted in per-source slots and sent as bulk events on o_evt_drop_ing
+// (ita_ing_evt), so no drop rate loses one; ita_ing_tbl serves TBL_ING_PORT.
 // Latency: a frame's first word leaves 6 core cycles after its status entry and rows are
 // visible in the core domain (idle aggregator, core bus ready).
 // Handshakes: MAC streams without tready (the aggregator drops on overflow); CPU inject
@@ -24,43 +25,43 @@ module ita_ing
 ) (
     // Core clock domain. The resets also enter the reset synchronizers of the FIFO and
     // handshake cells, the one place where a reset acts asynchronously.
-    input  logic                                       i_core_clk,
+    input  logic                                           i_core_clk,
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                       i_core_rst_n,
+    input  logic                                           i_core_rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // MAC ingress AXI4-Stream per port (i_rx_clk[p]), no tready
-    input  logic      [CFG.NPORTS-1:0]                 i_rx_clk,
-    input  logic      [CFG.NPORTS-1:0]                 i_rx_rst_n,
-    input  logic      [CFG.NPORTS-1:0]                 i_rx_tvalid,
-    input  logic      [CFG.NPORTS-1:0][MAC_DATA_W-1:0] i_rx_tdata,
-    input  logic      [CFG.NPORTS-1:0][MAC_KEEP_W-1:0] i_rx_tkeep,
-    input  logic      [CFG.NPORTS-1:0]                 i_rx_tlast,
-    input  logic      [CFG.NPORTS-1:0]                 i_rx_tuser,
+    input  logic          [CFG.NPORTS-1:0]                 i_rx_clk,
+    input  logic          [CFG.NPORTS-1:0]                 i_rx_rst_n,
+    input  logic          [CFG.NPORTS-1:0]                 i_rx_tvalid,
+    input  logic          [CFG.NPORTS-1:0][MAC_DATA_W-1:0] i_rx_tdata,
+    input  logic          [CFG.NPORTS-1:0][MAC_KEEP_W-1:0] i_rx_tkeep,
+    input  logic          [CFG.NPORTS-1:0]                 i_rx_tlast,
+    input  logic          [CFG.NPORTS-1:0]                 i_rx_tuser,
     // CPU inject AXI4-Stream slave (i_ctrl_clk); each frame starts with the inject header
-    input  logic                                       i_ctrl_clk,
-    input  logic                                       i_ctrl_rst_n,
-    input  logic                                       i_inj_tvalid,
-    output logic                                       o_inj_tready,
-    input  logic      [MAC_DATA_W-1:0]                 i_inj_tdata,
-    input  logic      [MAC_KEEP_W-1:0]                 i_inj_tkeep,
-    input  logic                                       i_inj_tlast,
+    input  logic                                           i_ctrl_clk,
+    input  logic                                           i_ctrl_rst_n,
+    input  logic                                           i_inj_tvalid,
+    output logic                                           o_inj_tready,
+    input  logic          [MAC_DATA_W-1:0]                 i_inj_tdata,
+    input  logic          [MAC_KEEP_W-1:0]                 i_inj_tkeep,
+    input  logic                                           i_inj_tlast,
     // Configuration and status from the control unit (core clock, quasi-static)
-    input  logic      [CFG.NPORTS-1:0]                 i_rx_enable,
-    input  len_t      [CFG.NPORTS-1:0]                 i_max_len,
-    input  logic                                       i_init_done,
-    input  ts_t                                        i_ts,
+    input  logic          [CFG.NPORTS-1:0]                 i_rx_enable,
+    input  len_t          [CFG.NPORTS-1:0]                 i_max_len,
+    input  logic                                           i_init_done,
+    input  ts_t                                            i_ts,
     // Table-access bus
-    input  ta_req_t                                    i_ta_req,
-    output ta_rsp_t                                    o_ta_rsp,
+    input  ta_req_t                                        i_ta_req,
+    output ta_rsp_t                                        o_ta_rsp,
     // Core bus towards the parser
-    output logic                                       o_core_vld,
-    input  logic                                       i_core_rdy,
-    output logic      [CFG.CORE_W-1:0]                 o_core_data,
-    output core_ctl_t                                  o_core_ctl,
+    output logic                                           o_core_vld,
+    input  logic                                           i_core_rdy,
+    output logic          [CFG.CORE_W-1:0]                 o_core_data,
+    output core_ctl_t                                      o_core_ctl,
     // Events and interrupt pulse
-    output cnt_evt_t                                   o_evt_rx,
-    output cnt_evt_t                                   o_evt_drop_ing,
-    output logic                                       o_irq_drop
+    output cnt_evt_t                                       o_evt_rx,
+    output cnt_bulk_evt_t                                  o_evt_drop_ing,
+    output logic                                           o_irq_drop
 );
 
   localparam int unsigned NP = CFG.NPORTS;

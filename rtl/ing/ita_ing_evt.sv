@@ -1,13 +1,20 @@
-// ita_ing_evt: drop event merge of the ingress aggregator (core clock).
+// ita_ing_evt: drop event counting slots of the ingress aggregator (core clock).
 //
-// Function: the sources' drop event FIFOs (first word fall through, one per source, written
-// in each source's clock domain) are served round robin (ita_rr_arb), one event per cycle,
-// onto o_evt_drop_ing (idx = drop reason, bytes = bytes received), with a pulse on
-// o_irq_drop for each. The merge serves every source that holds an event at least once
-// every NPORTS+1 cycles; the specification, chapter "Ingress aggregator", gives the sizing
-// of the event FIFOs against the drop rate.
-// Latency: one cycle from a FIFO head to the event output.
-// Handshakes: FIFO valid/ready; the event outputs are one-cycle pulses with no back-pressure.
+// Function: every source's drop event FIFO (first word fall through, written in the
+// source's clock) is popped in every cycle in which it holds an event, and the event is added
+// into a counting slot of its source and reason (one slot per source and ingress drop
+// reason: runt, ingress overflow, receive disabled, inject header). A round-robin arbiter
+// over the non-empty slots sends one slot per cycle onto o_evt_drop_ing as one bulk event
+// (idx = drop reason, pkts and bytes of the slot) and empties it; an event for that slot in
+// the same cycle starts it again. A source writes at most one event per cycle of its own
+// clock, slower than the core clock, so its FIFO never fills; a non-empty slot is sent
+// within NSLOT - 1 grants, so it holds at most NSLOT events (asserted below the bulk
+// event's widths, checked at elaboration). Specification chapter "Observability unit",
+// event path. o_irq_drop pulses with each bulk event.
+// Latency: an event is in its slot the cycle after its FIFO head is visible; a slot is sent
+// within NSLOT cycles, from a register.
+// Handshakes: FIFO valid/ready (every valid head is taken); the outputs are one-cycle pulses
+// with no back-pressure.
 module ita_ing_evt
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -16,69 +23,163 @@ module ita_ing_evt
     parameter cfg_t CFG = CFG_EDGE,
     localparam int unsigned NS = num_src(CFG)
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
     // Event FIFO heads, per source
-    input  logic     [NS-1:0] i_ev_vld,
-    input  ing_ev_t  [NS-1:0] i_ev,
-    output logic     [NS-1:0] o_ev_pop,
+    input  logic          [NS-1:0] i_ev_vld,
+    input  ing_ev_t       [NS-1:0] i_ev,
+    output logic          [NS-1:0] o_ev_pop,
     // Event bus and interrupt pulse
-    output cnt_evt_t          o_evt_drop_ing,
-    output logic              o_irq_drop
+    output cnt_bulk_evt_t          o_evt_drop_ing,
+    output logic                   o_irq_drop
 );
 
-  localparam int unsigned SW = src_w(CFG);
+  // Ingress drop reasons, as slot numbers within a source.
+  localparam int unsigned NR = 4;
+  localparam int unsigned RW = $clog2(NR);
+  localparam int unsigned NSLOT = NS * NR;
+  localparam int unsigned SLW = $clog2(NSLOT);
+  localparam drop_reason_e SLOT_REASON[NR] = '{
+      DROP_RUNT,
+      DROP_ING_OVERFLOW,
+      DROP_RX_DISABLED,
+      DROP_INJECT_HEADER
+  };
 
-  logic    [NS-1:0] gnt;
-  logic    [SW-1:0] gnt_idx;
-  logic             gnt_vld;
-  ing_ev_t          ev_sel;
+  if (NSLOT >= (1 << BULK_PKT_W) || (LEN_W + $clog2(NSLOT + 1)) > BULK_BYTE_W) begin : g_param_error
+    $error("ita_ing_evt: a counting slot can exceed the bulk event's packet or byte field");
+  end
+
+  function automatic logic [RW-1:0] slot_of(drop_reason_e r);
+    case (r)
+      DROP_RUNT:         return RW'(0);
+      DROP_ING_OVERFLOW: return RW'(1);
+      DROP_RX_DISABLED:  return RW'(2);
+      default:           return RW'(3);
+    endcase
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Counting slots
+  // -----------------------------------------------------------------------------------------
+  logic [NSLOT-1:0]                  slot_any;  // slot holds events
+  logic [NSLOT-1:0][ BULK_PKT_W-1:0] slot_pkts_r;
+  logic [NSLOT-1:0][BULK_BYTE_W-1:0] slot_bytes_r;
+  logic [NSLOT-1:0]                  slot_add;  // an event for this slot this cycle
+  logic [NSLOT-1:0]                  gnt;
+  // The grant index is not used: the slot's data are selected by the one-hot grant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  SLW-1:0]                  gnt_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              gnt_vld;
+
+  assign o_ev_pop = i_ev_vld;
+
+  always_comb begin : p_add
+    slot_add = '0;
+    for (int unsigned s = 0; s < NS; s++) begin
+      if (i_ev_vld[s]) slot_add[s*NR+int'(slot_of(i_ev[s].reason))] = 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < NSLOT; k++) begin : g_slot
+    localparam int unsigned S = k / NR;
+    assign slot_any[k] = (slot_pkts_r[k] != '0);
+
+    // A granted slot is emptied; the event of the same cycle starts it again.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        slot_pkts_r[k]  <= '0;
+        slot_bytes_r[k] <= '0;
+      end else if (gnt[k] || slot_add[k]) begin
+        slot_pkts_r[k] <= (gnt[k] ? '0 : slot_pkts_r[k]) + BULK_PKT_W'(slot_add[k]);
+        slot_bytes_r[k] <= (gnt[k] ? '0 : slot_bytes_r[k]) +
+            (slot_add[k] ? BULK_BYTE_W'(i_ev[S].bytes) : '0);
+      end
+    end
+  end
 
   ita_rr_arb #(
-      .N (NS),
-      .IW(SW)
+      .N (NSLOT),
+      .IW(SLW)
   ) u_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (i_ev_vld),
+      .i_req    (slot_any),
       .i_take   (1'b1),
       .o_gnt    (gnt),
       .o_gnt_idx(gnt_idx),
       .o_gnt_vld(gnt_vld)
   );
 
-  assign o_ev_pop = gnt;
-  assign ev_sel   = i_ev[gnt_idx];
-
-  cnt_evt_t evt_drop_r;
-  logic     irq_drop_r;
+  cnt_bulk_evt_t evt_drop_r;
+  logic          irq_drop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_drop_r <= '0;
-      irq_drop_r <= 1'b0;
+      evt_drop_r.vld <= 1'b0;
+      irq_drop_r     <= 1'b0;
     end else begin
-      evt_drop_r.vld   <= gnt_vld;
-      evt_drop_r.idx   <= CNT_IDX_W'(ev_sel.reason);
-      evt_drop_r.bytes <= ev_sel.bytes;
-      irq_drop_r       <= gnt_vld;
+      evt_drop_r.vld <= gnt_vld;
+      irq_drop_r     <= gnt_vld;
+    end
+  end
+
+  // The granted slot's contents, selected by the one-hot grant (AND-OR, no index decode).
+  logic [  CNT_IDX_W-1:0] sel_idx;
+  logic [ BULK_PKT_W-1:0] sel_pkts;
+  logic [BULK_BYTE_W-1:0] sel_bytes;
+
+  always_comb begin : p_sel
+    sel_idx   = '0;
+    sel_pkts  = '0;
+    sel_bytes = '0;
+    for (int unsigned k = 0; k < NSLOT; k++) begin
+      sel_idx   = sel_idx | ({CNT_IDX_W{gnt[k]}} & CNT_IDX_W'(SLOT_REASON[k&(NR-1)]));
+      sel_pkts  = sel_pkts | ({BULK_PKT_W{gnt[k]}} & slot_pkts_r[k]);
+      sel_bytes = sel_bytes | ({BULK_BYTE_W{gnt[k]}} & slot_bytes_r[k]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (gnt_vld) begin
+      evt_drop_r.idx   <= sel_idx;
+      evt_drop_r.pkts  <= sel_pkts;
+      evt_drop_r.bytes <= sel_bytes;
     end
   end
 
   assign o_evt_drop_ing = evt_drop_r;
   assign o_irq_drop     = irq_drop_r;
 
-  a_pop_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ev_pop))
-  else $error("ita_ing_evt: more than one event FIFO popped");
+  // ---------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------
+  a_gnt_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt))
+  else $error("ita_ing_evt: more than one counting slot sent");
 
-  a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ev_pop & ~i_ev_vld) == '0)
-  else $error("ita_ing_evt: event FIFO popped while empty");
+  // Every event is an ingress drop reason with a slot of its own.
+  for (genvar s = 0; s < NS; s++) begin : g_reason_chk
+    a_reason_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ev_vld[s] |-> (i_ev[s].reason == SLOT_REASON[slot_of(
+        i_ev[s].reason
+    )]))
+    else $error("ita_ing_evt: drop event of source %0d with a reason without a slot", s);
+  end
 
-  a_reason_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_vld |-> ev_sel.reason != DROP_NONE)
-  else $error("ita_ing_evt: drop event without a reason");
+  // No slot reaches the largest count its fields hold (the bound is NSLOT events).
+  for (genvar k = 0; k < NSLOT; k++) begin : g_slot_chk
+    a_slot_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slot_pkts_r[k]) <= NSLOT)
+    else $error("ita_ing_evt: counting slot %0d holds more than %0d events", k, NSLOT);
+  end
+
+  a_bulk_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_drop_ing.vld |-> (o_evt_drop_ing.pkts != '0))
+  else $error("ita_ing_evt: bulk event without events");
 
   a_irq_with_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_drop == o_evt_drop_ing.vld)

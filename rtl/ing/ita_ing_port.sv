@@ -336,4 +336,11 @@ module ita_ing_port
   assert property (@(posedge i_rx_clk) disable iff (!rst_n) max_m1_r == max_len_r - 1'b1)
   else $error("ita_ing_port: maximum minus one out of step");
 
+  // The core side pops the event FIFO in every cycle that it holds an event, faster than
+  // this clock writes it, so no drop event finds the FIFO full (chapter "Observability
+  // unit", event path).
+  a_no_lost_event :
+  assert property (@(posedge i_rx_clk) disable iff (!rst_n) !ev_lost)
+  else $error("ita_ing_port: drop event lost (event FIFO full)");
+
 endmodule : ita_ing_port

@@ -1,20 +1,20 @@
-// ita_obs: counter engine of the observability unit.
+// ita_obs: observability unit, counters, snapshot, histograms and watermarks.
 //
-// Function: seven counter banks (ita_obs_cnt_bank), one per event source of the event bus:
-// port rx and tx (index port, CPU port included), queue enqueue, dequeue and drop (index
-// global queue id), drop reason from ING and from the pipeline (index reason; the table
-// entry is the sum of both). Every bank counts one event per cycle with 64-bit packet and
-// byte counters. The tables TBL_OBS_PORT_CNT, TBL_OBS_Q_CNT and TBL_OBS_DROP_CNT are read,
-// and read and cleared (ta_req_t.clr), through the table-access bus; layouts in ita_obs_pkg.
-// Table access: a request for an owned table is checked (index in range, not a write: else
-// a response with err in the cycle after the request), then handed to its bank (both drop
-// banks for the drop table), which serves it in a slot without an event or claims one after
-// CLAIM_WAIT cycles, deferring that cycle's event; both drop banks issue it in one cycle, so
-// their counts are read together. The bank values are summed (32-bit halves, carry
-// registered) and answered with one o_ta_rsp pulse carrying the request's tag. A new
-// request replaces one in progress; a bank result of the old one is then ignored.
-// Latency: the response 8 cycles after the request pulse when the bank has no events; at
-// most 24 + (deferred events of its banks at the claim) under any event load.
+// Function: twelve counter banks (ita_obs_cnt_bank), one per event source: port rx and tx,
+// queue enqueue, dequeue and drop, drop reason from ING (bulk events) and from the pipeline
+// (the drop table entry is their sum), replicator copies, copy drops per queue and per
+// reason, exact-match maintenance, and the latency histogram (ita_obs_hist: one event per
+// dequeue, bin by the programmable edges). Watermarks per queue and of the buffer
+// (ita_obs_wm). A snapshot request (a write of TBL_OBS_CTRL entry 0, or i_snap_req) reaches
+// every bank in one cycle; snapshot reads are counter-table reads with index bit SNAP.
+// Table access: a request for an owned table is checked (else err in the cycle after the
+// request); a counter access goes to its bank (both drop banks for the drop table), which
+// serves it in a slot without an event or claims one after CLAIM_WAIT cycles; the bank
+// values are summed (32-bit halves) and answered with one o_ta_rsp pulse with the request's
+// tag. TBL_OBS_WM and TBL_OBS_CTRL are answered in cycle 2. A new request replaces one in
+// progress; a bank result of the old one is then ignored.
+// Latency: counter answer in cycle 8 without events; at most 24 + (deferred events of its
+// banks at the claim) under any event load. Specification chapter "Observability unit".
 // Init: after reset every entry of every bank is written zero (one entry per cycle, all
 // banks together), then o_init_done rises; accesses wait for it.
 module ita_obs
@@ -22,33 +22,42 @@ module ita_obs
   import ita_pkg::*;
   import ita_obs_pkg::*;
 #(
-    parameter cfg_t CFG = CFG_EDGE
+    parameter  cfg_t        CFG = CFG_EDGE,
+    localparam int unsigned NQ  = total_queues(CFG)
 ) (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
     // Event bus from the units
-    input  evt_bus_t i_evt,
-    // Table-access bus; the counter tables are read only, so the write data is not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  ta_req_t  i_ta_req,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output ta_rsp_t  o_ta_rsp,
+    input  evt_bus_t          i_evt,
+    // Timestamp and dequeue responses (latency histogram)
+    input  ts_t               i_ts,
+    input  deq_rsp_t          i_deq_rsp,
+    // Occupancy in cells per global queue and of the whole buffer (watermarks)
+    input  occ_t     [NQ-1:0] i_q_cells,
+    input  occ_t              i_buf_used,
+    // Snapshot request pulse (capture buffer)
+    input  logic              i_snap_req,
+    // Every unit's init sweep done (the watermarks start with it)
+    input  logic              i_init_done,
+    // Table-access bus
+    input  ta_req_t           i_ta_req,
+    output ta_rsp_t           o_ta_rsp,
     // Init sweep finished
-    output logic     o_init_done
+    output logic              o_init_done
 );
 
   localparam int unsigned NPORTS_ALL = all_ports(CFG);
-  localparam int unsigned NQ = total_queues(CFG);
   localparam int unsigned SWEEP_D = sweep_depth(CFG);
   localparam int unsigned HW = CNT_HALF_W;
   localparam int unsigned WAIT_W = $clog2(CLAIM_WAIT + 1);
   localparam int unsigned IDX_W = idx_w(SWEEP_D);  // entry index of the deepest bank
+  localparam int unsigned WM_EW = idx_w(NQ + 1);
 
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_obs: configuration CFG fails cfg_check");
   end
-  if (SWEEP_D > (1 << CNT_IDX_W) || NPORTS_ALL > (1 << PCNT_PORT_W) || NQ > (1 << QCNT_QID_W)) begin
-    : g_param_error
+  if (SWEEP_D > (1 << OBS_IDX_W) || NPORTS_ALL > (1 << PCNT_PORT_W) || NQ > (1 << QCNT_QID_W) ||
+      OBS_SNAP_BIT >= TA_INDEX_W || HIST_IDX_W >= OBS_SNAP_BIT) begin : g_param_error
     $error("ita_obs: counter index layouts too narrow for the configuration");
   end
 
@@ -56,14 +65,14 @@ module ita_obs
   // Init sweep
   // -----------------------------------------------------------------------------------------
   logic                 sweep_r;
-  logic [CNT_IDX_W-1:0] sweep_addr_r;
+  logic [OBS_IDX_W-1:0] sweep_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r      <= 1'b1;
       sweep_addr_r <= '0;
     end else if (sweep_r) begin
-      sweep_addr_r <= sweep_addr_r + CNT_IDX_W'(1);
+      sweep_addr_r <= sweep_addr_r + OBS_IDX_W'(1);
       if (32'(sweep_addr_r) == SWEEP_D - 1) sweep_r <= 1'b0;
     end
   end
@@ -73,34 +82,45 @@ module ita_obs
   // -----------------------------------------------------------------------------------------
   // Request decode
   // -----------------------------------------------------------------------------------------
-  logic                 own;  // request for a table of this unit
+  logic                 own_cnt;  // request for a counter table
+  logic                 own_wm;  // request for TBL_OBS_WM
+  logic                 own_ctrl;  // request for TBL_OBS_CTRL
   logic                 idx_ok;  // index within the table's layout and range
-  logic [NUM_BANKS-1:0] req_banks;  // banks that serve the request
+  logic [NUM_BANKS-1:0] req_banks;  // banks that serve a counter request
   logic [    IDX_W-1:0] req_idx;  // entry within the banks
+  logic                 req_snap;  // snapshot read
+  logic [    WM_EW-1:0] wm_idx;  // watermark entry (NQ: the buffer)
 
   always_comb begin : p_decode
     logic [PCNT_PORT_W-1:0] port;
     logic [ QCNT_QID_W-1:0] qid;
     logic [QCNT_KIND_W-1:0] kind;
-    own       = 1'b0;
+    logic                   hi_zero;  // index bits above SNAP are zero
+    own_cnt   = 1'b0;
+    own_wm    = 1'b0;
+    own_ctrl  = 1'b0;
     idx_ok    = 1'b0;
     req_banks = '0;
     req_idx   = '0;
+    wm_idx    = '0;
     port      = i_ta_req.index[PCNT_PORT_LSB+:PCNT_PORT_W];
     qid       = i_ta_req.index[QCNT_QID_LSB+:QCNT_QID_W];
     kind      = i_ta_req.index[QCNT_KIND_LSB+:QCNT_KIND_W];
+    req_snap  = i_ta_req.index[OBS_SNAP_BIT];
+    hi_zero   = (i_ta_req.index[TA_INDEX_W-1:OBS_SNAP_BIT+1] == '0);
     case (i_ta_req.table_id)
       TBL_OBS_PORT_CNT: begin
-        own     = 1'b1;
-        idx_ok  = (i_ta_req.index[TA_INDEX_W-1:PCNT_IDX_W] == '0) && (32'(port) < NPORTS_ALL);
+        own_cnt = 1'b1;
+        idx_ok  = hi_zero && (i_ta_req.index[OBS_SNAP_BIT-1:PCNT_IDX_W] == '0) &&
+            (32'(port) < NPORTS_ALL);
         req_idx = IDX_W'(port);
         if (i_ta_req.index[PCNT_DIR_BIT] == PCNT_TX[0]) req_banks[BANK_TX] = 1'b1;
         else req_banks[BANK_RX] = 1'b1;
       end
       TBL_OBS_Q_CNT: begin
-        own = 1'b1;
-        idx_ok  = (i_ta_req.index[TA_INDEX_W-1:QCNT_IDX_W] == '0) && (32'(qid) < NQ) &&
-            (kind <= QCNT_KIND_W'(QCNT_DROP));
+        own_cnt = 1'b1;
+        idx_ok  = hi_zero && (i_ta_req.index[OBS_SNAP_BIT-1:QCNT_IDX_W] == '0) &&
+            (32'(qid) < NQ) && (kind <= QCNT_KIND_W'(QCNT_DROP));
         req_idx = IDX_W'(qid);
         case (kind)
           QCNT_KIND_W'(QCNT_ENQ): req_banks[BANK_ENQ] = 1'b1;
@@ -109,24 +129,157 @@ module ita_obs
         endcase
       end
       TBL_OBS_DROP_CNT: begin
-        own                       = 1'b1;
-        idx_ok                    = (i_ta_req.index[TA_INDEX_W-1:DCNT_IDX_W] == '0);
+        own_cnt                   = 1'b1;
+        idx_ok                    = hi_zero && (i_ta_req.index[OBS_SNAP_BIT-1:DCNT_IDX_W] == '0);
         req_idx                   = IDX_W'(i_ta_req.index[DCNT_IDX_W-1:0]);
         req_banks[BANK_DROP_ING]  = 1'b1;
         req_banks[BANK_DROP_CORE] = 1'b1;
+      end
+      TBL_OBS_MC_CNT: begin
+        own_cnt = 1'b1;
+        idx_ok  = hi_zero && (i_ta_req.index[OBS_SNAP_BIT-1:QCNT_IDX_W] == '0) &&
+            (32'(qid) < NQ) && (kind <= QCNT_KIND_W'(MCNT_QDROP));
+        req_idx = IDX_W'(qid);
+        if (kind == QCNT_KIND_W'(MCNT_COPY)) req_banks[BANK_MC_COPY] = 1'b1;
+        else req_banks[BANK_MC_QDROP] = 1'b1;
+      end
+      TBL_OBS_MC_DROP: begin
+        own_cnt                 = 1'b1;
+        idx_ok                  = hi_zero && (i_ta_req.index[OBS_SNAP_BIT-1:DCNT_IDX_W] == '0);
+        req_idx                 = IDX_W'(i_ta_req.index[DCNT_IDX_W-1:0]);
+        req_banks[BANK_MC_DROP] = 1'b1;
+      end
+      TBL_OBS_EM_CNT: begin
+        own_cnt            = 1'b1;
+        idx_ok             = hi_zero && (i_ta_req.index[OBS_SNAP_BIT-1:EMCNT_IDX_W] == '0);
+        req_idx            = IDX_W'(i_ta_req.index[EMCNT_IDX_W-1:0]);
+        req_banks[BANK_EM] = 1'b1;
+      end
+      TBL_OBS_HIST: begin
+        own_cnt = 1'b1;
+        idx_ok  = hi_zero && (i_ta_req.index[OBS_SNAP_BIT-1:HIST_IDX_W] == '0) &&
+            (32'(i_ta_req.index[HIST_IDX_W-1:HIST_BIN_W]) < NQ);
+        req_idx = IDX_W'(i_ta_req.index[HIST_IDX_W-1:0]);
+        req_banks[BANK_HIST] = 1'b1;
+      end
+      TBL_OBS_WM: begin
+        own_wm = 1'b1;
+        if (i_ta_req.index[WM_BUF_BIT]) begin
+          idx_ok = (i_ta_req.index[TA_INDEX_W-1:WM_BUF_BIT+1] == '0) && (qid == '0);
+          wm_idx = WM_EW'(NQ);
+        end else begin
+          idx_ok = (i_ta_req.index[TA_INDEX_W-1:WM_IDX_W] == '0) && (32'(qid) < NQ);
+          wm_idx = WM_EW'(qid);
+        end
+      end
+      TBL_OBS_CTRL: begin
+        own_ctrl = 1'b1;
+        idx_ok   = (i_ta_req.index[TA_INDEX_W-1:CTRL_IDX_W] == '0);
       end
       default: ;
     endcase
   end
 
-  logic take_req;  // a valid read of an owned table: start it
-  logic bad_req;  // an owned table, but a write or an index out of range: err
+  logic take_req;  // a valid read of a counter table: start it
+  logic fix_req;  // a valid access of TBL_OBS_WM (read) or TBL_OBS_CTRL (read or write)
+  logic bad_req;  // an owned table, but refused: err
+  logic cnt_ok;
+  logic fix_ok;
 
-  assign take_req = i_ta_req.vld && own && idx_ok && !i_ta_req.wr;
-  assign bad_req  = i_ta_req.vld && own && !(idx_ok && !i_ta_req.wr);
+  assign cnt_ok   = own_cnt && idx_ok && !i_ta_req.wr && !(req_snap && i_ta_req.clr);
+  assign fix_ok   = (own_wm && idx_ok && !i_ta_req.wr) || (own_ctrl && idx_ok);
+  assign take_req = i_ta_req.vld && cnt_ok;
+  assign fix_req  = i_ta_req.vld && fix_ok;
+  assign bad_req  = i_ta_req.vld && (own_cnt || own_wm || own_ctrl) && !cnt_ok && !fix_ok;
 
   // -----------------------------------------------------------------------------------------
-  // Access in progress
+  // Control table: snapshot request and status, histogram bin edges
+  // -----------------------------------------------------------------------------------------
+  logic                    snap_go_r;  // the snapshot cycle (to every bank)
+  logic [SNAP_COUNT_W-1:0] snap_cnt_r;
+  ts_t                     snap_ts_r;
+  ts_t  [  HIST_EDGES-1:0] edge_r;
+  logic [   NUM_BANKS-1:0] bank_busy;
+  logic [  CTRL_IDX_W-1:0] ctrl_idx;
+  logic                    ctrl_wr;
+
+  assign ctrl_idx = i_ta_req.index[CTRL_IDX_W-1:0];
+  assign ctrl_wr  = fix_req && own_ctrl && i_ta_req.wr;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_go_r  <= 1'b0;
+      snap_cnt_r <= '0;
+      snap_ts_r  <= '0;
+      for (int unsigned e = 0; e < HIST_EDGES; e++) edge_r[e] <= hist_edge_reset(e);
+    end else begin
+      snap_go_r <= !sweep_r && (i_snap_req || (ctrl_wr && (ctrl_idx == CTRL_IDX_W'(CTRL_SNAP))));
+      if (snap_go_r) begin
+        snap_cnt_r <= snap_cnt_r + SNAP_COUNT_W'(1);
+        snap_ts_r  <= i_ts;
+      end
+      if (ctrl_wr && (ctrl_idx != CTRL_IDX_W'(CTRL_SNAP))) begin
+        edge_r[ctrl_idx-CTRL_IDX_W'(1)] <= i_ta_req.wdata[TS_W-1:0];
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Watermarks
+  // -----------------------------------------------------------------------------------------
+  logic [31:0] wm_rdata;
+
+  ita_obs_wm #(
+      .CFG(CFG)
+  ) u_wm (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_init_done),
+      .i_q_cells (i_q_cells),
+      .i_buf_used(i_buf_used),
+      .i_rd      (fix_req && own_wm),
+      .i_clr     (i_ta_req.clr),
+      .i_idx     (wm_idx),
+      .o_rdata   (wm_rdata)
+  );
+
+  // Answer of the fixed-latency tables: registered in cycle 1, on o_ta_rsp in cycle 2. The
+  // control entry is read after the write of the request cycle.
+  logic                  fix_vld_r;
+  logic                  fix_wm_r;
+  logic [  TA_TAG_W-1:0] fix_tag_r;
+  logic [CTRL_IDX_W-1:0] fix_idx_r;
+  logic [ TA_DATA_W-1:0] ctrl_rdata;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_vld_r <= 1'b0;
+    end else begin
+      fix_vld_r <= fix_req;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fix_req) begin
+      fix_wm_r  <= own_wm;
+      fix_tag_r <= i_ta_req.tag;
+      fix_idx_r <= ctrl_idx;
+    end
+  end
+
+  always_comb begin : p_ctrl_rdata
+    ctrl_rdata = '0;
+    if (fix_idx_r == CTRL_IDX_W'(CTRL_SNAP)) begin
+      ctrl_rdata[SNAP_BUSY_BIT] = (bank_busy != '0) || snap_go_r;
+      ctrl_rdata[SNAP_COUNT_LSB+:SNAP_COUNT_W] = snap_cnt_r;
+      ctrl_rdata[SNAP_TS_LSB+:TS_W] = snap_ts_r;
+    end else begin
+      ctrl_rdata[TS_W-1:0] = edge_r[fix_idx_r-CTRL_IDX_W'(1)];
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Counter access in progress
   // -----------------------------------------------------------------------------------------
   logic act_r;  // an access is in progress
   logic [NUM_BANKS-1:0] need_r;  // banks that serve it
@@ -134,6 +287,7 @@ module ita_obs
   logic [NUM_BANKS-1:0] got_r;  // banks that have returned their value
   logic [IDX_W-1:0] idx_r;
   logic clr_r;
+  logic snap_r;
   logic [TA_TAG_W-1:0] tag_r;
   logic [WAIT_W-1:0] wait_r;  // cycles waited for a slot, saturating at CLAIM_WAIT
   logic claim;
@@ -171,7 +325,7 @@ module ita_obs
         pend_r <= req_banks;
         got_r  <= '0;
         wait_r <= '0;
-      end else if (bad_req || all_got) begin
+      end else if (bad_req || fix_req || all_got) begin
         act_r  <= 1'b0;
         need_r <= '0;
         pend_r <= '0;
@@ -186,44 +340,81 @@ module ita_obs
 
   always_ff @(posedge i_clk) begin
     if (take_req) begin
-      idx_r <= req_idx;
-      clr_r <= i_ta_req.clr;
-      tag_r <= i_ta_req.tag;
+      idx_r  <= req_idx;
+      clr_r  <= i_ta_req.clr;
+      snap_r <= req_snap;
+      tag_r  <= i_ta_req.tag;
     end
   end
 
   // -----------------------------------------------------------------------------------------
   // Banks
   // -----------------------------------------------------------------------------------------
-  cnt_evt_t bank_evt[NUM_BANKS];
+  obs_evt_t bank_evt [NUM_BANKS];
+  obs_evt_t hist_evt;
+
+  // One event of a class: one packet and its bytes.
+  function automatic obs_evt_t one_evt(cnt_evt_t e, bit with_bytes);
+    obs_evt_t v;
+    v.vld   = e.vld;
+    v.idx   = OBS_IDX_W'(e.idx);
+    v.pkts  = BULK_PKT_W'(1);
+    v.bytes = with_bytes ? BULK_BYTE_W'(e.bytes) : '0;
+    return v;
+  endfunction
 
   always_comb begin : p_evt
-    bank_evt[BANK_RX]        = i_evt.rx;
-    bank_evt[BANK_TX]        = i_evt.tx;
-    bank_evt[BANK_ENQ]       = i_evt.enq;
-    bank_evt[BANK_DEQ]       = i_evt.deq;
-    bank_evt[BANK_QDROP]     = i_evt.qdrop;
-    bank_evt[BANK_DROP_ING]  = i_evt.drop_ing;
-    bank_evt[BANK_DROP_CORE] = i_evt.drop_core;
+    bank_evt[BANK_RX]             = one_evt(i_evt.rx, 1'b1);
+    bank_evt[BANK_TX]             = one_evt(i_evt.tx, 1'b1);
+    bank_evt[BANK_ENQ]            = one_evt(i_evt.enq, 1'b1);
+    bank_evt[BANK_DEQ]            = one_evt(i_evt.deq, 1'b1);
+    bank_evt[BANK_QDROP]          = one_evt(i_evt.qdrop, 1'b1);
+    bank_evt[BANK_DROP_ING].vld   = i_evt.drop_ing.vld;
+    bank_evt[BANK_DROP_ING].idx   = OBS_IDX_W'(i_evt.drop_ing.idx);
+    bank_evt[BANK_DROP_ING].pkts  = i_evt.drop_ing.pkts;
+    bank_evt[BANK_DROP_ING].bytes = i_evt.drop_ing.bytes;
+    bank_evt[BANK_DROP_CORE]      = one_evt(i_evt.drop_core, 1'b1);
+    bank_evt[BANK_MC_COPY]        = one_evt(i_evt.mc_copy, 1'b1);
+    bank_evt[BANK_MC_QDROP]       = one_evt(i_evt.mc_qdrop, 1'b1);
+    bank_evt[BANK_MC_DROP]        = one_evt(i_evt.mc_drop, 1'b1);
+    bank_evt[BANK_EM]             = one_evt(i_evt.em, 1'b0);
+    bank_evt[BANK_HIST]           = hist_evt;
   end
+
+  ita_obs_hist #(
+      .CFG(CFG)
+  ) u_hist (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_deq_rsp(i_deq_rsp),
+      .i_ts     (i_ts),
+      .i_edge   (edge_r),
+      .o_evt    (hist_evt)
+  );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     localparam int unsigned D = bank_depth(CFG, b);
     localparam int unsigned AW = idx_w(D);
 
     ita_obs_cnt_bank #(
-        .CFG  (CFG),
-        .DEPTH(D)
+        .CFG       (CFG),
+        .DEPTH     (D),
+        .EVT_PKT_W (bank_pkt_w(b)),
+        .EVT_BYTE_W(bank_byte_w(b)),
+        .HAS_BYTES (bank_has_bytes(b))
     ) u_bank (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_sweep     (sweep_r),
         .i_sweep_addr(sweep_addr_r),
         .i_evt       (bank_evt[b]),
+        .i_snap_req  (snap_go_r),
+        .o_copy_busy (bank_busy[b]),
         .i_acc_pend  (pend_r[b]),
         .i_acc_claim (claim),
         .i_acc_idx   (AW'(idx_r)),
         .i_acc_clr   (clr_r),
+        .i_acc_snap  (snap_r),
         .i_acc_tag   (tag_r),
         .o_acc_ready (bank_ready[b]),
         .i_acc_go    (bank_go[b]),
@@ -281,7 +472,7 @@ module ita_obs
     if (!i_rst_n) begin
       sum1_vld_r <= 1'b0;
     end else begin
-      sum1_vld_r <= all_got && !take_req && !bad_req;
+      sum1_vld_r <= all_got && !take_req && !bad_req && !fix_req;
     end
   end
 
@@ -307,15 +498,19 @@ module ita_obs
     sum2.bytes = {sum1_hi_ab_r + sum1_hi_bb_r + HW'(sum1_lo_b_r[HW]), sum1_lo_b_r[HW-1:0]};
   end
 
-  // An err answer goes out the cycle after its request, straight from the request decode (a
-  // table id compare and small index compares, then this multiplexer); a sum finishing in
-  // the same cycle belongs to a request that the erroneous one replaced, and is dropped.
+  // An err answer goes out the cycle after its request, straight from the request decode; a
+  // fixed-latency answer or a sum finishing in the same cycle belongs to a request that the
+  // erroneous one replaced, and is dropped; likewise a sum under a fixed-latency answer.
   always_comb begin : p_rsp
     rsp_nxt = '0;
     if (bad_req) begin
       rsp_nxt.vld = 1'b1;
       rsp_nxt.tag = i_ta_req.tag;
       rsp_nxt.err = 1'b1;
+    end else if (fix_vld_r) begin
+      rsp_nxt.vld   = 1'b1;
+      rsp_nxt.tag   = fix_tag_r;
+      rsp_nxt.rdata = fix_wm_r ? TA_DATA_W'(wm_rdata) : ctrl_rdata;
     end else if (sum1_vld_r) begin
       rsp_nxt.vld   = 1'b1;
       rsp_nxt.tag   = sum1_tag_r;
@@ -362,5 +557,8 @@ module ita_obs
   a_req_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ta_req.vld |=> !i_ta_req.vld)
   else $error("ita_obs: table-access request longer than one cycle");
+  a_decode_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({take_req, fix_req, bad_req}))
+  else $error("ita_obs: request decoded into more than one kind");
 
 endmodule : ita_obs

@@ -1,21 +1,19 @@
 // ita_obs_cnt_bank: one bank of 64-bit packet and byte counters with its update pipeline.
 //
 // Function: DEPTH entries of obs_cnt_t in a one-read one-write RAM. Each event (one per
-// cycle at most) adds one packet and its bytes to entry i_evt.idx; an access reads an entry
-// and, with clear, writes it back as zero in the same pipeline pass (atomic against events).
-// Pipeline: S0 read issue, S1 RAM data, forwarding of the last write and the increment
-// (the event plus a deferred event of the entry), S2 low 32-bit halves, S3 high halves with
-// the registered carry and write back; newer values of an entry still in S2 or S3 or written
-// in the cycle of the read are forwarded, so back-to-back operations on one entry all count.
-// Slots: an event takes the read port in its cycle. An access takes a cycle without an event,
-// or, once i_acc_claim is high, a cycle whose event is deferred: its bytes go into a
-// per-entry store and a flag marks the entry. The next operation on that entry (an event, an
-// access or a drain in an idle cycle) takes the deferred event along; a cycle whose event
-// finds its entry marked is never given to an access. No flag is set while an access waits,
-// so a claim waits at most one cycle per marked entry. o_acc_ready says the access can issue;
-// the controller issues it (i_acc_go) in all banks of the access in one cycle.
+// cycle at most, of EVT_PKT_W-bit packets and EVT_BYTE_W-bit bytes) adds to entry i_evt.idx; an
+// access reads an entry and, with clear, writes it back as zero in the same pass. Pipeline:
+// S0 read issue, S1 RAM data and forwarding of the last write, increments, S2 low 32-bit
+// halves, S3 high halves and write back; newer values still in S2 or S3 are forwarded.
+// Slots: an event takes the read port in its cycle; an access takes a cycle without an
+// event or, once i_acc_claim is high, defers that cycle's event into a per-entry store; the
+// next operation on the entry takes it along (or a drain in an idle cycle).
+// Snapshot: i_snap_req marks every entry pending (ita_obs_snap_copy); the first operation on
+// a pending entry writes its value as of the request cycle into the snapshot RAM (S3); a
+// background copy issues such operations in cycles nothing else wants. A snapshot access
+// (i_acc_snap) returns the entry's snapshot value.
 // Latency: access issue (i_acc_go) to o_acc_done: 4 cycles.
-// Init: while i_sweep is high the bank writes zero at i_sweep_addr and issues nothing.
+// Init: while i_sweep is high the bank writes zero at i_sweep_addr (both RAMs).
 // Handshakes: i_acc_go only while o_acc_ready (asserted); o_acc_done is a one-cycle pulse;
 // events are never refused (an event whose slot is claimed is deferred).
 module ita_obs_cnt_bank
@@ -23,22 +21,29 @@ module ita_obs_cnt_bank
   import ita_pkg::*;
   import ita_obs_pkg::*;
 #(
-    parameter  cfg_t        CFG   = CFG_EDGE,
-    parameter  int unsigned DEPTH = 32,
-    localparam int unsigned AW    = idx_w(DEPTH)
+    parameter  cfg_t        CFG        = CFG_EDGE,
+    parameter  int unsigned DEPTH      = 32,
+    parameter  int unsigned EVT_PKT_W  = 1,            // packets of one event
+    parameter  int unsigned EVT_BYTE_W = LEN_W,        // bytes of one event
+    parameter  bit          HAS_BYTES  = 1'b1,         // 0: the RAM keeps only the packet count
+    localparam int unsigned AW         = idx_w(DEPTH)
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     // Init sweep: write zero at i_sweep_addr (entries at or above DEPTH are skipped)
     input  logic                     i_sweep,
-    input  logic     [CNT_IDX_W-1:0] i_sweep_addr,
+    input  logic     [OBS_IDX_W-1:0] i_sweep_addr,
     // Counter events (index below DEPTH; asserted)
-    input  cnt_evt_t                 i_evt,
-    // Access: pending level, claim level, entry, clear, tag
+    input  obs_evt_t                 i_evt,
+    // Snapshot request (one cycle, the snapshot cycle) and copy state
+    input  logic                     i_snap_req,
+    output logic                     o_copy_busy,
+    // Access: pending level, claim level, entry, clear, snapshot read, tag
     input  logic                     i_acc_pend,
     input  logic                     i_acc_claim,
     input  logic     [       AW-1:0] i_acc_idx,
     input  logic                     i_acc_clr,
+    input  logic                     i_acc_snap,
     input  logic     [ TA_TAG_W-1:0] i_acc_tag,
     output logic                     o_acc_ready,   // the access can issue this cycle
     input  logic                     i_acc_go,      // issue it (only while ready)
@@ -48,43 +53,56 @@ module ita_obs_cnt_bank
 );
 
   localparam int unsigned HW = CNT_HALF_W;
-  localparam int unsigned INC_W = LEN_W + 1;  // increment: up to two events' bytes
+  localparam int unsigned INC_B_W = EVT_BYTE_W + 1;  // increment: up to two events' bytes
+  localparam int unsigned INC_P_W = EVT_PKT_W + 1;
+  localparam int unsigned DEF_W = EVT_PKT_W + EVT_BYTE_W;  // a deferred event: packets and bytes
+  localparam int unsigned RAM_W = HAS_BYTES ? $bits(obs_cnt_t) : CNT_W;
   // Drain selection in two levels (groups of 8 entries) to keep its depth short.
   localparam int unsigned GRP_W = 8;
   localparam int unsigned NGRP = (DEPTH + GRP_W - 1) / GRP_W;
 
-  if (DEPTH < 2 || DEPTH > (1 << CNT_IDX_W)) begin : g_param_error
-    $error("ita_obs_cnt_bank: DEPTH must be 2 to 2**CNT_IDX_W (the event index range)");
+  if (DEPTH < 2 || DEPTH > (1 << OBS_IDX_W)) begin : g_param_error
+    $error("ita_obs_cnt_bank: DEPTH must be 2 to 2**OBS_IDX_W (the event index range)");
   end
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_obs_cnt_bank: configuration CFG fails cfg_check");
   end
-  if (INC_W > HW) begin : g_inc_error
-    $error("ita_obs_cnt_bank: the increment must fit one 32-bit half");
+  if (INC_B_W > HW || INC_P_W > HW || EVT_PKT_W > BULK_PKT_W || EVT_BYTE_W > BULK_BYTE_W) begin
+    : g_inc_error
+    $error("ita_obs_cnt_bank: event widths must fit the bulk event and one 32-bit half");
   end
 
   // One pipeline operation in S0 and S1: an event (add), an access (read, or read and
-  // clear) or a drain (a deferred event alone); def: take the entry's deferred event along.
+  // clear, or snapshot read), a drain (a deferred event alone) or a copy (nothing added).
+  // def: take the entry's deferred event along; sdef: that event is older than the last
+  // snapshot; snap: the entry is pending, write its snapshot value.
   typedef struct packed {
-    logic                vld;
-    logic                acc;    // access, not an event
-    logic                clr;    // access: write back zero
-    logic                def;    // add the entry's deferred event
-    logic [TA_TAG_W-1:0] tag;    // access tag
-    logic [AW-1:0]       idx;
-    len_t                bytes;  // event: bytes to add
-    logic                pkt;    // event: one packet to add
+    logic                  vld;
+    logic                  acc;    // access, not an event
+    logic                  clr;    // access: write back zero
+    logic                  sr;     // access: snapshot read
+    logic                  def;
+    logic                  sdef;
+    logic                  snap;
+    logic [TA_TAG_W-1:0]   tag;    // access tag
+    logic [AW-1:0]         idx;
+    logic [EVT_BYTE_W-1:0] bytes;  // event: bytes to add
+    logic [EVT_PKT_W-1:0]  pkts;   // event: packets to add
   } op_t;
 
   // The operation in S2: increments resolved
   typedef struct packed {
-    logic                vld;
-    logic                acc;
-    logic                clr;
-    logic [TA_TAG_W-1:0] tag;
-    logic [AW-1:0]       idx;
-    logic [INC_W-1:0]    inc_b;  // bytes to add
-    logic [1:0]          inc_p;  // packets to add (0 to 2)
+    logic                  vld;
+    logic                  acc;
+    logic                  clr;
+    logic                  sr;
+    logic                  snap;
+    logic [TA_TAG_W-1:0]   tag;
+    logic [AW-1:0]         idx;
+    logic [INC_B_W-1:0]    inc_b;   // bytes to add
+    logic [INC_P_W-1:0]    inc_p;   // packets to add
+    logic [EVT_BYTE_W-1:0] sinc_b;  // bytes of the snapshot value (an old deferred event)
+    logic [EVT_PKT_W-1:0]  sinc_p;
   } op2_t;
 
   // The operation in S3, where the increments have been added
@@ -92,6 +110,8 @@ module ita_obs_cnt_bank
     logic                vld;
     logic                acc;
     logic                clr;
+    logic                sr;
+    logic                snap;
     logic [TA_TAG_W-1:0] tag;
     logic [AW-1:0]       idx;
   } op3_t;
@@ -102,16 +122,26 @@ module ita_obs_cnt_bank
   op_t              evt_op;
   op_t              acc_op;
   op_t              drn_op;
+  op_t              cp_op;
   op_t              s0;
   logic             evt_ok;  // an event to count this cycle
   logic             evt_def;  // its entry has a deferred event: it takes it along
   logic             acc_go;  // the access issues this cycle
   logic             defer;  // the event of this cycle is deferred (its slot was claimed)
   logic             drn_go;  // a drain issues this cycle
+  logic             cp_go;  // a background copy issues this cycle
+  logic             cp_vld;
+  logic [   AW-1:0] cp_idx;
   logic [DEPTH-1:0] def_r;  // entry has a deferred event
   logic [DEPTH-1:0] def_nxt;
+  logic [DEPTH-1:0] sdef_r;  // ... and it is older than the last snapshot
+  logic [DEPTH-1:0] sdef_nxt;
   logic             drn_vld_r;  // drain candidate (one cycle old: checked against def_r)
   logic [   AW-1:0] drn_idx_r;
+  logic             evt_pend;  // copy-pending flags of the candidates
+  logic             acc_pend;
+  logic             drn_pend;
+  logic             s0_pend;
 
   assign evt_ok  = i_evt.vld && !i_sweep && (32'(i_evt.idx) < DEPTH);
   assign evt_def = evt_ok && def_r[AW'(i_evt.idx)];
@@ -120,29 +150,43 @@ module ita_obs_cnt_bank
     evt_op       = '0;
     evt_op.vld   = evt_ok;
     evt_op.def   = evt_def;
+    evt_op.sdef  = sdef_r[AW'(i_evt.idx)];
+    evt_op.snap  = evt_pend;
     evt_op.idx   = AW'(i_evt.idx);
-    evt_op.bytes = i_evt.bytes;
-    evt_op.pkt   = 1'b1;
+    evt_op.bytes = EVT_BYTE_W'(i_evt.bytes);
+    evt_op.pkts  = EVT_PKT_W'(i_evt.pkts);
     acc_op       = '0;
     acc_op.vld   = 1'b1;
     acc_op.acc   = 1'b1;
     acc_op.clr   = i_acc_clr;
+    acc_op.sr    = i_acc_snap;
     acc_op.def   = def_r[i_acc_idx];
+    acc_op.sdef  = sdef_r[i_acc_idx];
+    acc_op.snap  = acc_pend;
     acc_op.tag   = i_acc_tag;
     acc_op.idx   = i_acc_idx;
     drn_op       = '0;
     drn_op.vld   = 1'b1;
     drn_op.def   = 1'b1;
+    drn_op.sdef  = sdef_r[drn_idx_r];
+    drn_op.snap  = drn_pend;
     drn_op.idx   = drn_idx_r;
+    cp_op        = '0;
+    cp_op.vld    = 1'b1;
+    cp_op.def    = def_r[cp_idx];
+    cp_op.sdef   = sdef_r[cp_idx];
+    cp_op.snap   = 1'b1;
+    cp_op.idx    = cp_idx;
   end
 
   // An access takes a cycle without an event, or claims one whose event can be deferred; a
   // cycle whose event takes a deferred one along is never claimed, so that at most one
-  // deferred event per entry exists. A drain uses a cycle that nothing else wants.
+  // deferred event per entry exists. A drain, then a copy, uses a cycle nothing else wants.
   assign o_acc_ready = i_acc_pend && !i_sweep && !evt_def && (!evt_ok || i_acc_claim);
   assign acc_go      = i_acc_go;
   assign defer       = acc_go && evt_ok;
   assign drn_go      = !acc_go && !evt_ok && !i_sweep && drn_vld_r && def_r[drn_idx_r];
+  assign cp_go       = !acc_go && !evt_ok && !drn_go && cp_vld;
 
   always_comb begin : p_slot
     if (acc_go) begin
@@ -151,6 +195,8 @@ module ita_obs_cnt_bank
       s0 = evt_op;
     end else if (drn_go) begin
       s0 = drn_op;
+    end else if (cp_go) begin
+      s0 = cp_op;
     end else begin
       s0 = '0;
     end
@@ -158,11 +204,20 @@ module ita_obs_cnt_bank
 
   // Deferred-event flags: the operation issued takes its entry's flag; a deferral sets the
   // flag of the event's entry (clear then set: the deferred event is newer than the access).
+  // At a snapshot request every deferred event of that cycle is older than the snapshot.
   always_comb begin : p_def
-    def_nxt = def_r;
-    if (s0.vld && s0.def) def_nxt[s0.idx] = 1'b0;
+    def_nxt  = def_r;
+    sdef_nxt = sdef_r;
+    if (s0.vld && s0.def) begin
+      def_nxt[s0.idx]  = 1'b0;
+      sdef_nxt[s0.idx] = 1'b0;
+    end
     if (defer) def_nxt[AW'(i_evt.idx)] = 1'b1;
-    if (i_sweep) def_nxt = '0;
+    if (i_snap_req) sdef_nxt = def_nxt;
+    if (i_sweep) begin
+      def_nxt  = '0;
+      sdef_nxt = '0;
+    end
   end
 
   // Drain candidate: the lowest flagged entry other than the current candidate, found in
@@ -200,9 +255,11 @@ module ita_obs_cnt_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       def_r     <= '0;
+      sdef_r    <= '0;
       drn_vld_r <= 1'b0;
     end else begin
       def_r     <= def_nxt;
+      sdef_r    <= sdef_nxt;
       drn_vld_r <= drn_vld_nxt;
     end
   end
@@ -211,48 +268,81 @@ module ita_obs_cnt_bank
     if (drn_vld_nxt) drn_idx_r <= drn_idx_nxt;
   end
 
+  // Copy-pending flags and the background copy
+  ita_obs_snap_copy #(
+      .DEPTH(DEPTH)
+  ) u_snap (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_sweep   (i_sweep),
+      .i_snap_req(i_snap_req),
+      .i_op_vld  (s0.vld),
+      .i_op_idx  (s0.idx),
+      .o_op_pend (s0_pend),
+      .i_acc_idx (i_acc_idx),
+      .o_acc_pend(acc_pend),
+      .i_evt_idx (AW'(i_evt.idx)),
+      .o_evt_pend(evt_pend),
+      .i_drn_idx (drn_idx_r),
+      .o_drn_pend(drn_pend),
+      .o_cp_vld  (cp_vld),
+      .o_cp_idx  (cp_idx),
+      .i_cp_go   (cp_go),
+      .o_busy    (o_copy_busy)
+  );
+
   // -----------------------------------------------------------------------------------------
   // Pipeline registers
   // -----------------------------------------------------------------------------------------
-  op_t                  s1_r;
-  op2_t                 s2_r;
-  op3_t                 s3_r;
-  obs_cnt_t             rdata;  // RAM data of the S1 operation
-  len_t                 def_rdata;  // deferred bytes of the S1 operation's entry
-  obs_cnt_t             base1;  // S1: RAM data or the entry written last cycle
-  logic                 fwd_last1;  // S1: the last write is this entry
-  logic                 fwd_y1;  // S1: the operation now in S2 is this entry
-  logic                 fwd_z1;  // S1: the operation now in S3 is this entry
-  logic     [INC_W-1:0] inc_b1;  // S1: bytes to add
-  logic     [      1:0] inc_p1;  // S1: packets to add
-  obs_cnt_t             base2_r;
-  logic                 fwd_y2_r;  // S2: the operation now in S3 is this entry
-  logic                 fwd_z2_r;  // S2: the last write is this entry
-  logic     [   HW-1:0] lo_base_p;
-  logic     [   HW-1:0] lo_base_b;
-  logic     [     HW:0] lo_sum_p;
-  logic     [     HW:0] lo_sum_b;
-  logic     [   HW-1:0] hi_base2_p;
-  logic     [   HW-1:0] hi_base2_b;
-  logic     [   HW-1:0] s3_lo_p_r;
-  logic     [   HW-1:0] s3_lo_b_r;
-  logic                 s3_cy_p_r;
-  logic                 s3_cy_b_r;
-  logic     [   HW-1:0] s3_hi_base_p_r;
-  logic     [   HW-1:0] s3_hi_base_b_r;
-  logic                 fwd_y3_r;  // S3: the last write is this entry
-  logic     [   HW-1:0] s3_wlo_p;  // S3 low halves as written (zero for a clear)
-  logic     [   HW-1:0] s3_wlo_b;
-  logic     [   HW-1:0] hi_p;
-  logic     [   HW-1:0] hi_b;
-  obs_cnt_t             s3_val;  // S3: the entry after the operation, before a clear
-  obs_cnt_t             s3_wdata;  // S3: the entry as written
+  op_t                       s1_r;
+  op2_t                      s2_r;
+  op3_t                      s3_r;
+  obs_cnt_t                  rdata;  // RAM data of the S1 operation
+  logic     [     RAM_W-1:0] ram_rdata;
+  logic     [     DEF_W-1:0] def_rdata;  // deferred event of the S1 operation's entry
+  logic     [ EVT_PKT_W-1:0] def_pkts;
+  logic     [EVT_BYTE_W-1:0] def_bytes;
+  obs_cnt_t                  base1;  // S1: RAM data or the entry written last cycle
+  logic                      fwd_last1;  // S1: the last write is this entry
+  logic                      fwd_y1;  // S1: the operation now in S2 is this entry
+  logic                      fwd_z1;  // S1: the operation now in S3 is this entry
+  logic     [   INC_B_W-1:0] inc_b1;  // S1: bytes to add
+  logic     [   INC_P_W-1:0] inc_p1;  // S1: packets to add
+  obs_cnt_t                  base2_r;
+  logic                      fwd_y2_r;  // S2: the operation now in S3 is this entry
+  logic                      fwd_z2_r;  // S2: the last write is this entry
+  logic     [        HW-1:0] lo_base_p;
+  logic     [        HW-1:0] lo_base_b;
+  logic     [          HW:0] lo_sum_p;
+  logic     [          HW:0] lo_sum_b;
+  logic     [          HW:0] slo_sum_p;  // snapshot value, low halves
+  logic     [          HW:0] slo_sum_b;
+  logic     [        HW-1:0] hi_base2_p;
+  logic     [        HW-1:0] hi_base2_b;
+  logic     [        HW-1:0] s3_lo_p_r;
+  logic     [        HW-1:0] s3_lo_b_r;
+  logic                      s3_cy_p_r;
+  logic                      s3_cy_b_r;
+  logic     [        HW-1:0] s3_slo_p_r;
+  logic     [        HW-1:0] s3_slo_b_r;
+  logic                      s3_scy_p_r;
+  logic                      s3_scy_b_r;
+  logic     [        HW-1:0] s3_hi_base_p_r;
+  logic     [        HW-1:0] s3_hi_base_b_r;
+  logic                      fwd_y3_r;  // S3: the last write is this entry
+  logic     [        HW-1:0] s3_wlo_p;  // S3 low halves as written (zero for a clear)
+  logic     [        HW-1:0] s3_wlo_b;
+  logic     [        HW-1:0] hi_base3_p;
+  logic     [        HW-1:0] hi_base3_b;
+  obs_cnt_t                  s3_val;  // S3: the entry after the operation, before a clear
+  obs_cnt_t                  s3_sval;  // S3: the entry's snapshot value
+  obs_cnt_t                  s3_wdata;  // S3: the entry as written
 
   // Last write: index and data of the entry written in the previous cycle (or earlier; it
   // always equals the RAM's content for that index once written).
-  logic                 last_vld_r;
-  logic     [   AW-1:0] last_idx_r;
-  obs_cnt_t             last_r;
+  logic                      last_vld_r;
+  logic     [        AW-1:0] last_idx_r;
+  obs_cnt_t                  last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -272,81 +362,125 @@ module ita_obs_cnt_bank
     if (s0.vld) begin
       s1_r.acc   <= s0.acc;
       s1_r.clr   <= s0.clr;
+      s1_r.sr    <= s0.sr;
       s1_r.def   <= s0.def;
+      s1_r.sdef  <= s0.sdef && s0.def;
+      s1_r.snap  <= s0.snap;
       s1_r.tag   <= s0.tag;
       s1_r.idx   <= s0.idx;
       s1_r.bytes <= s0.bytes;
-      s1_r.pkt   <= s0.pkt;
+      s1_r.pkts  <= s0.pkts;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s1_r.vld) begin
-      s2_r.acc   <= s1_r.acc;
-      s2_r.clr   <= s1_r.clr;
-      s2_r.tag   <= s1_r.tag;
-      s2_r.idx   <= s1_r.idx;
-      s2_r.inc_b <= inc_b1;
-      s2_r.inc_p <= inc_p1;
+      s2_r.acc    <= s1_r.acc;
+      s2_r.clr    <= s1_r.clr;
+      s2_r.sr     <= s1_r.sr;
+      s2_r.snap   <= s1_r.snap;
+      s2_r.tag    <= s1_r.tag;
+      s2_r.idx    <= s1_r.idx;
+      s2_r.inc_b  <= inc_b1;
+      s2_r.inc_p  <= inc_p1;
+      s2_r.sinc_b <= s1_r.sdef ? def_bytes : '0;
+      s2_r.sinc_p <= s1_r.sdef ? def_pkts : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s2_r.vld) begin
-      s3_r.acc <= s2_r.acc;
-      s3_r.clr <= s2_r.clr;
-      s3_r.tag <= s2_r.tag;
-      s3_r.idx <= s2_r.idx;
+      s3_r.acc  <= s2_r.acc;
+      s3_r.clr  <= s2_r.clr;
+      s3_r.sr   <= s2_r.sr;
+      s3_r.snap <= s2_r.snap;
+      s3_r.tag  <= s2_r.tag;
+      s3_r.idx  <= s2_r.idx;
     end
   end
 
   // -----------------------------------------------------------------------------------------
-  // RAMs: the counters, and the bytes of the deferred events
+  // RAMs: the counters, the snapshot, and the deferred events
   // -----------------------------------------------------------------------------------------
-  logic              ram_we;
-  logic     [AW-1:0] ram_waddr;
-  obs_cnt_t          ram_wdata;
+  logic                 ram_we;
+  logic     [   AW-1:0] ram_waddr;
+  obs_cnt_t             ram_wdata;
+  logic                 snp_we;
+  logic     [   AW-1:0] snp_waddr;
+  obs_cnt_t             snp_wdata;
+  logic                 snp_re;
+  logic     [RAM_W-1:0] snp_rdata;
 
   // The enables are gated by reset: in the first reset cycle the pipeline flops still hold
   // their power-up state, which must not reach the RAM as an access (out of range included).
-  logic              ram_re;
-  logic              def_re;
-  logic              def_we;
+  logic                 ram_re;
+  logic                 def_re;
+  logic                 def_we;
 
   assign ram_re = s0.vld && i_rst_n;
   assign def_re = s0.vld && s0.def && i_rst_n;
   assign def_we = defer && i_rst_n;
+  assign snp_re = s2_r.vld && s2_r.sr && i_rst_n;
 
   always_comb begin : p_ram_wr
     if (i_sweep) begin
       ram_we    = i_rst_n && (32'(i_sweep_addr) < DEPTH);
       ram_waddr = AW'(i_sweep_addr);
       ram_wdata = '0;
+      snp_we    = ram_we;
+      snp_waddr = ram_waddr;
+      snp_wdata = '0;
     end else begin
       ram_we    = i_rst_n && s3_r.vld;
       ram_waddr = s3_r.idx;
       ram_wdata = s3_wdata;
+      snp_we    = i_rst_n && s3_r.vld && s3_r.snap;
+      snp_waddr = s3_r.idx;
+      snp_wdata = s3_sval;
     end
   end
 
   ita_ram_1r1w #(
-      .W($bits(obs_cnt_t)),
+      .W(RAM_W),
       .D(DEPTH)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (ram_re),
       .i_raddr(s0.idx),
-      .o_rdata(rdata),
+      .o_rdata(ram_rdata),
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata)
+      .i_wdata(ram_wdata[RAM_W-1:0])
   );
 
-  // Deferred bytes: written when an event is deferred, read by the next operation on the
+  assign rdata = obs_cnt_t'(ram_rdata);
+
+  // Without bytes the upper half of the write data is zero and not stored.
+  if (!HAS_BYTES) begin : g_no_bytes
+    logic unused_hi;
+    assign unused_hi = ^{ram_wdata.bytes, snp_wdata.bytes};
+  end
+
+  // Snapshot values: written by the first operation on each pending entry, read by a
+  // snapshot access in S2 (the write of the operation one ahead is forwarded, below).
+  ita_ram_1r1w #(
+      .W(RAM_W),
+      .D(DEPTH)
+  ) u_snp_ram (
+      .i_clk  (i_clk),
+      .i_re   (snp_re),
+      .i_raddr(s2_r.idx),
+      .o_rdata(snp_rdata),
+      .i_we   (snp_we),
+      .i_waddr(snp_waddr),
+      .i_wdata(snp_wdata[RAM_W-1:0])
+  );
+
+  // Deferred events: written when an event is deferred, read by the next operation on the
   // entry. That read is never in the cycle of the write to the same entry: a deferral needs
   // the entry unflagged, and the access issued with it then does not read the store.
   ita_ram_1r1w #(
-      .W(LEN_W),
+      .W(DEF_W),
       .D(DEPTH)
   ) u_def_ram (
       .i_clk  (i_clk),
@@ -355,8 +489,11 @@ module ita_obs_cnt_bank
       .o_rdata(def_rdata),
       .i_we   (def_we),
       .i_waddr(AW'(i_evt.idx)),
-      .i_wdata(i_evt.bytes)
+      .i_wdata({EVT_PKT_W'(i_evt.pkts), EVT_BYTE_W'(i_evt.bytes)})
   );
+
+  assign def_pkts  = def_rdata[DEF_W-1:EVT_BYTE_W];
+  assign def_bytes = def_rdata[EVT_BYTE_W-1:0];
 
   // -----------------------------------------------------------------------------------------
   // S1: RAM data, forwarding of the last write; match flags for S2 and S3; increments
@@ -365,8 +502,8 @@ module ita_obs_cnt_bank
   assign fwd_y1    = s2_r.vld && (s2_r.idx == s1_r.idx);
   assign fwd_z1    = s3_r.vld && (s3_r.idx == s1_r.idx);
   assign base1     = fwd_last1 ? last_r : rdata;
-  assign inc_b1    = INC_W'(s1_r.bytes) + (s1_r.def ? INC_W'(def_rdata) : '0);
-  assign inc_p1    = 2'(s1_r.pkt) + 2'(s1_r.def);
+  assign inc_b1    = INC_B_W'(s1_r.bytes) + (s1_r.def ? INC_B_W'(def_bytes) : '0);
+  assign inc_p1    = INC_P_W'(s1_r.pkts) + (s1_r.def ? INC_P_W'(def_pkts) : '0);
 
   always_ff @(posedge i_clk) begin
     if (s1_r.vld) begin
@@ -377,8 +514,9 @@ module ita_obs_cnt_bank
   end
 
   // -----------------------------------------------------------------------------------------
-  // S2: low halves. The operation one ahead (now in S3) has its low halves registered; the
-  // one two ahead has just been written (last write).
+  // S2: low halves of the new and the snapshot value, from one forwarded base. The operation
+  // one ahead (now in S3) has its low halves registered; the one two ahead has just been
+  // written (last write).
   // -----------------------------------------------------------------------------------------
   always_comb begin : p_s2
     if (fwd_y2_r) begin
@@ -395,6 +533,8 @@ module ita_obs_cnt_bank
     hi_base2_b = fwd_z2_r ? last_r.bytes[CNT_W-1:HW] : base2_r.bytes[CNT_W-1:HW];
     lo_sum_p   = {1'b0, lo_base_p} + (HW + 1)'(s2_r.inc_p);
     lo_sum_b   = {1'b0, lo_base_b} + (HW + 1)'(s2_r.inc_b);
+    slo_sum_p  = {1'b0, lo_base_p} + (HW + 1)'(s2_r.sinc_p);
+    slo_sum_b  = {1'b0, lo_base_b} + (HW + 1)'(s2_r.sinc_b);
   end
 
   always_ff @(posedge i_clk) begin
@@ -403,9 +543,25 @@ module ita_obs_cnt_bank
       s3_lo_b_r      <= lo_sum_b[HW-1:0];
       s3_cy_p_r      <= lo_sum_p[HW];
       s3_cy_b_r      <= lo_sum_b[HW];
+      s3_slo_p_r     <= slo_sum_p[HW-1:0];
+      s3_slo_b_r     <= slo_sum_b[HW-1:0];
+      s3_scy_p_r     <= slo_sum_p[HW];
+      s3_scy_b_r     <= slo_sum_b[HW];
       s3_hi_base_p_r <= hi_base2_p;
       s3_hi_base_b_r <= hi_base2_b;
       fwd_y3_r       <= fwd_y2_r;
+    end
+  end
+
+  // Snapshot read forwarding: the operation one ahead writes its snapshot value in the cycle
+  // of this operation's read in S2 (the RAM returns the old word then).
+  logic     snp_fwd_r;
+  obs_cnt_t snp_fwd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (s2_r.vld) begin
+      snp_fwd_r      <= s3_r.vld && s3_r.snap && (s3_r.idx == s2_r.idx);
+      snp_fwd_data_r <= s3_sval;
     end
   end
 
@@ -416,11 +572,18 @@ module ita_obs_cnt_bank
   assign s3_wlo_b = s3_r.clr ? '0 : s3_lo_b_r;
 
   always_comb begin : p_s3
-    hi_p         = (fwd_y3_r ? last_r.pkts[CNT_W-1:HW] : s3_hi_base_p_r) + HW'(s3_cy_p_r);
-    hi_b         = (fwd_y3_r ? last_r.bytes[CNT_W-1:HW] : s3_hi_base_b_r) + HW'(s3_cy_b_r);
-    s3_val.pkts  = {hi_p, s3_lo_p_r};
-    s3_val.bytes = {hi_b, s3_lo_b_r};
-    s3_wdata     = s3_r.clr ? '0 : s3_val;
+    hi_base3_p    = fwd_y3_r ? last_r.pkts[CNT_W-1:HW] : s3_hi_base_p_r;
+    hi_base3_b    = fwd_y3_r ? last_r.bytes[CNT_W-1:HW] : s3_hi_base_b_r;
+    s3_val.pkts   = {hi_base3_p + HW'(s3_cy_p_r), s3_lo_p_r};
+    s3_val.bytes  = {hi_base3_b + HW'(s3_cy_b_r), s3_lo_b_r};
+    s3_sval.pkts  = {hi_base3_p + HW'(s3_scy_p_r), s3_slo_p_r};
+    s3_sval.bytes = {hi_base3_b + HW'(s3_scy_b_r), s3_slo_b_r};
+    s3_wdata      = s3_r.clr ? '0 : s3_val;
+    if (!HAS_BYTES) begin
+      s3_val.bytes   = '0;
+      s3_sval.bytes  = '0;
+      s3_wdata.bytes = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -441,14 +604,24 @@ module ita_obs_cnt_bank
   end
 
   // -----------------------------------------------------------------------------------------
-  // Access result
+  // Access result: the live value, or for a snapshot read the value computed in this pass
+  // (entry still pending) or the snapshot RAM word with the forwarded write.
   // -----------------------------------------------------------------------------------------
   logic                    done_r;
   logic                    done_nxt;
   logic     [TA_TAG_W-1:0] done_tag_r;
   obs_cnt_t                done_data_r;
+  obs_cnt_t                snp_word;
+  obs_cnt_t                acc_val;
 
   assign done_nxt = s3_r.vld && s3_r.acc;
+
+  always_comb begin : p_acc_val
+    snp_word = snp_fwd_r ? snp_fwd_data_r : obs_cnt_t'(snp_rdata);
+    if (!s3_r.sr) acc_val = s3_val;
+    else if (s3_r.snap) acc_val = s3_sval;
+    else acc_val = snp_word;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -461,7 +634,7 @@ module ita_obs_cnt_bank
   always_ff @(posedge i_clk) begin
     if (done_nxt) begin
       done_tag_r  <= s3_r.tag;
-      done_data_r <= s3_val;
+      done_data_r <= acc_val;
     end
   end
 
@@ -486,6 +659,13 @@ module ita_obs_cnt_bank
   a_def_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s0.vld && def_r[s0.idx] |-> s0.def)
   else $error("ita_obs_cnt_bank: operation passed a deferred event of its entry");
+  // Every operation on a copy-pending entry writes its snapshot value.
+  a_snap_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0.vld && s0_pend |-> s0.snap)
+  else $error("ita_obs_cnt_bank: operation passed a pending snapshot copy of its entry");
+  a_sdef_subset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sdef_r & ~def_r) == '0)
+  else $error("ita_obs_cnt_bank: old-deferred flag without a deferred event");
   // Only an access makes room for itself by deferring an event.
   a_defer_by_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) defer |-> acc_go && (s0 == acc_op))
@@ -493,6 +673,12 @@ module ita_obs_cnt_bank
   a_evt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.vld |-> (32'(i_evt.idx) < DEPTH))
   else $error("ita_obs_cnt_bank: event index %0d out of range %0d", i_evt.idx, DEPTH);
+  // The event's counts fit this bank's widths.
+  a_evt_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt.vld |-> (32'(i_evt.pkts) < (1 << EVT_PKT_W)) &&
+      (32'(i_evt.bytes) < (1 << EVT_BYTE_W)) && (i_evt.pkts != '0))
+  else $error("ita_obs_cnt_bank: event counts outside the bank's widths");
   // The sweep runs before any unit accepts traffic, so no event arrives during it.
   a_no_evt_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !i_evt.vld)
@@ -507,6 +693,9 @@ module ita_obs_cnt_bank
   a_go_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_go |-> o_acc_ready)
   else $error("ita_obs_cnt_bank: access issued while the bank is not ready");
+  a_snap_no_clr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_go && i_acc_snap |-> !i_acc_clr)
+  else $error("ita_obs_cnt_bank: snapshot read with clear");
   a_drn_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drn_vld_r |-> (32'(drn_idx_r) < DEPTH))
   else $error("ita_obs_cnt_bank: drain candidate out of range");
