@@ -1,6 +1,6 @@
 # Itasca-ESW build: lint, test, elab (the CI targets), and the corpus generator.
 #
-#   make lint test elab          what CI runs
+#   make lint sw test elab       what CI runs
 #   make test TB=prs CFG=lab     one testbench, one configuration
 #   make corpus                  regenerate tests/cases/ with scapy
 #
@@ -33,8 +33,8 @@ RTL_F := rtl/ita_esw.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal corpus corpus-check \
-  clean synth synth-lab synth-unit pnr cover-points
-all: lint test elab
+  clean synth synth-lab synth-lab-sta synth-unit pnr cover-points
+all: lint sw test elab
 
 # ---------------------------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on each shipped configuration, Verible format check
@@ -129,6 +129,20 @@ cover-points:
 	dv/tb/top/cov_report.sh $(BUILD)/test/top_edge $(BUILD)/test/top_lab
 
 # ---------------------------------------------------------------------------------------------
+# sw: the C driver and register header (sw/) compiled with warnings as errors, as C99 and as
+# C++ (the top-level test "driver" links it into the simulation through DPI-C)
+# ---------------------------------------------------------------------------------------------
+SW_CC ?= gcc
+SW_CXX ?= g++
+SW_WARN := -Wall -Wextra -Werror
+.PHONY: sw
+sw:
+	@mkdir -p $(BUILD)/sw
+	$(SW_CC) -std=c99 -pedantic -O2 $(SW_WARN) -c sw/ita_esw_drv.c -o $(BUILD)/sw/ita_esw_drv.o
+	$(SW_CXX) -x c++ -std=c++17 -O2 $(SW_WARN) -c sw/ita_esw_drv.c -o $(BUILD)/sw/ita_esw_drv_cxx.o
+	@echo "sw: sw/ita_esw_drv.c compiled as C99 and C++ without warnings"
+
+# ---------------------------------------------------------------------------------------------
 # formal: SymbiYosys proofs of the small control cells (dv/formal); every task must end PASS
 # ---------------------------------------------------------------------------------------------
 formal:
@@ -152,20 +166,82 @@ corpus-check:
 # synth / pnr: the OpenROAD flow on ASAP7 (outside the per-landing CI)
 # ---------------------------------------------------------------------------------------------
 # FLOW_HOME is the OpenROAD-flow-scripts flow folder, taken from the environment.
+# $(1): settings folder under syn/; $(2): work folder under $(BUILD)/flow (default $(1)).
 FLOW = $(if $(FLOW_HOME),,$(error FLOW_HOME is not set: the OpenROAD flow folder))$(MAKE) -C $(FLOW_HOME) -f $(FLOW_HOME)/Makefile NUM_CORES=$(JOBS) \
-  FLOW_VARIANT=ita WORK_HOME=$(abspath $(BUILD))/flow/$(1) DESIGN_CONFIG=$(abspath syn/$(1)/config.mk)
+  FLOW_VARIANT=ita WORK_HOME=$(abspath $(BUILD))/flow/$(or $(2),$(1)) DESIGN_CONFIG=$(abspath syn/$(1)/config.mk)
+STA ?= sta
+# Endpoints whose worst paths make synth searches for paths that cross units.
+SYNTH_NPATHS ?= 5000
+# Cells after synthesis up to which a unit of Lab-min is laid out alone (the requirements'
+# figure for the unit-by-unit layout).
+UNIT_CELLS_MAX := 40000
 
+# Per-unit table of a whole-design synthesis: $(1) settings folder, $(2) top module.
+define UNIT_TABLE
+	@d=$(abspath $(BUILD))/flow/$(1); \
+	syn/unit_table.sh $$d/reports/asap7/$(2)/ita/synth_stat.txt > $$d/units.txt \
+	  || { echo "$@: FAILED: no per-unit table"; exit 1; }; \
+	cat $$d/units.txt
+endef
+
+# Slow-corner setup timing of a whole-design netlist with the paths that cross units
+# (syn/synth_sta.tcl, OpenSTA): $(1) settings folder, $(2) top module. Fails on a missing
+# report and on a negative worst slack.
+define SYNTH_STA
+	@command -v $(STA) >/dev/null || { echo "$@: FAILED: OpenSTA ($(STA)) not found"; exit 1; }
+	@d=$(abspath $(BUILD))/flow/$(1); r=$$d/results/asap7/$(2)/ita; \
+	rm -rf $$d/sta; \
+	libs=$$($(call FLOW,$(1)) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
+	[ -n "$$libs" ] || { echo "$@: FAILED: the flow gave no library list"; exit 1; }; \
+	ITA_LIBS="$$libs" ITA_NETLIST=$$r/1_2_yosys.v ITA_TOP=$(2) \
+	  ITA_SDC=$(abspath syn/ita_esw.sdc) ITA_OUT=$$d/sta ITA_NPATHS=$(SYNTH_NPATHS) \
+	  $(STA) -no_init -no_splash -exit syn/synth_sta.tcl > $$d/sta.log 2>&1; \
+	for f in timing.rpt cross.rpt summary.txt; do \
+	  [ -s $$d/sta/$$f ] || { echo "$@: FAILED: $$d/sta/$$f missing (see $$d/sta.log)"; exit 1; }; \
+	done; \
+	cat $$d/sta/summary.txt; echo "$@: reports in $$d/sta"; \
+	ws=$$(awk '$$1 == "worst_slack_ps" { print $$2 }' $$d/sta/summary.txt); \
+	[ -n "$$ws" ] || { echo "$@: FAILED: worst slack not reported"; exit 1; }; \
+	awk -v ws=$$ws 'BEGIN { exit !(ws + 0 < 0) }' && { echo "$@: negative worst slack"; exit 1; }; true
+endef
+
+# make synth: the Edge-switch whole design through synthesis (each unit its own module), the
+# per-unit table and the slow-corner timing of the netlist.
 synth:
 	$(call FLOW,edge) synth
+	$(call UNIT_TABLE,edge,ita_esw_edge)
+	$(call SYNTH_STA,edge,ita_esw_edge)
 
+# make synth-lab: Lab-min whole design through synthesis, its per-unit table and its timing
+# (as make synth); fails when a unit is past $(UNIT_CELLS_MAX) cells, the size up to which
+# the layout takes it alone.
 synth-lab:
 	$(call FLOW,lab) synth
+	$(call UNIT_TABLE,lab,ita_esw_lab)
+	@awk -v max=$(UNIT_CELLS_MAX) 'NR > 1 && $$1 != "all" && $$1 != "top" && $$2 > max { \
+	  printf "synth-lab: %s has %d cells, past %d\n", $$1, $$2, max; bad = 1 } \
+	  END { exit bad }' $(abspath $(BUILD))/flow/lab/units.txt; st=$$?; \
+	$(MAKE) --no-print-directory synth-lab-sta; exit $$(( st | $$? ))
 
-# The smallest configuration synthesizes to far more than 40,000 cells, so the release
-# layout is to run unit by unit; that flow is not built yet, and the target says so and fails.
+synth-lab-sta:
+	$(call SYNTH_STA,lab,ita_esw_lab)
+
+# make pnr: the unit-by-unit layout of Lab-min, one settings file (syn/unit/config.mk with
+# ITA_CFG = lab) and one SDC (syn/unit/ita_unit.sdc) for every unit, each through detailed
+# routing and the final report, then syn/unit/pnr_check.tcl per unit: every net routed, no
+# router DRC violation, no negative setup or hold slack at the slow and fast corners.
+# PNR_UNITS selects the units (default: all of them).
+PNR_UNITS ?= prs em rsv qm sch ing bm ped
 pnr:
-	@echo "pnr: FAILED: the unit-by-unit layout flow of Lab-min is not built (README, Known issues)"
-	@exit 1
+	@set -e; for u in $(PNR_UNITS); do \
+	  echo "pnr: unit $$u"; \
+	  $(call FLOW,unit,pnr) UNIT=$$u ITA_CFG=lab finish; \
+	  r=$(abspath $(BUILD))/flow/pnr/reports/asap7/ita_unit_$$u/ita/pnr_check.txt; rm -f $$r; \
+	  $(call FLOW,unit,pnr) UNIT=$$u ITA_CFG=lab run RUN_SCRIPT=$(abspath syn/unit/pnr_check.tcl) \
+	    RUN_LOG_NAME_STEM=pnr_check; \
+	  [ -f $$r ] || { echo "pnr: FAILED: $$u: $$r missing"; exit 1; }; \
+	  tail -n 1 $$r | grep -qx "pnr_check: PASS" || { echo "pnr: FAILED: unit $$u"; exit 1; }; \
+	done; echo "pnr: PASS: $(PNR_UNITS)"
 
 # synth-unit: one core unit alone, Edge-switch configuration, ASAP7 slow corner, through
 # flow step UNIT_STEP (floorplan, place, cts or grt); UNIT = prs em rsv qm sch ing bm ped.

@@ -1,70 +1,303 @@
-Implementation: unit synthesis and timing
-=========================================
+Implementation: synthesis, timing and layout
+=============================================
 
-This chapter gives the setup timing of the core-clock units of the Edge-switch configuration,
-each unit synthesized and timed alone on ASAP7 at the slow corner against the core clock of
-the specification, 625 MHz (1,600 ps). It says how the figures were made, what they mean at
-each flow step and what was not run. Every figure names the make target that measured it.
+This chapter gives what the ASAP7 flow makes of the design: the whole Edge-switch through
+synthesis with its per-unit table and its timing at the slow corner, the per-unit table of
+Lab-min, the units timed alone in the Edge-switch configuration, and the unit-by-unit layout
+of Lab-min. It says how each figure was made, what it means and what was not run. Every
+figure names the make target that measured it. Targets are the requirements' figures: the
+core clock of 625 MHz (1,600 ps) at the slow corner, and for the layout of Lab-min every net
+routed, no router DRC violation and no negative setup or hold slack at the slow and fast
+corners; 40,000 cells is the size past which the requirements let Lab-min be laid out unit by
+unit, and the size aimed at for each unit.
 
 How the figures are made
 ------------------------
 
-``make synth-unit UNIT=<unit> [UNIT_STEP=<step>]`` runs the stock OpenROAD flow on one unit,
-``UNIT`` one of ``prs em rsv qm sch ing bm ped``, through flow step ``UNIT_STEP``
-(``floorplan``, the default, ``place``, ``cts`` or ``grt``), under ``$(BUILD)/flow/unit``, and then
-prints the figures with ``syn/unit/summary.sh``. The script fails when a report or a report
-section is missing and when the worst slack is negative. The figures below were made with
-this recipe's flow command and script, with ``JOBS=2``.
-
-One flow configuration serves every unit (``syn/unit/config.mk``, ``UNIT`` selects the top):
-
-* Top: ``syn/unit/ita_unit_<unit>.sv``, a wrapper without logic that instantiates the unit
-  with ``CFG = ita_cfg_pkg::CFG_EDGE`` (the parser with its shipped register mask
-  ``PRS_REG_MASK = 0x1FD``; the dispatcher with ``BM_RD_LAT`` from the buffer manager's
-  package, as the top level connects it) and makes every unit port a port of the block.
-* The same settings as the Edge-switch whole-design flow (``syn/edge/config.mk``): the slang
-  front end (``SYNTH_HDL_FRONTEND = slang``, concurrent assertions ignored), the RAM map to
-  the platform's macros for arrays above 4,096 bits, ``CORNER = WC`` (the slow libraries for
-  synthesis and setup timing) with ``CORNERS = WC BC``, ``CORE_UTILIZATION = 40``,
-  ``PLACE_DENSITY = 0.55``, ``MACRO_PLACE_HALO = 2 2``, no adder map file.
-* ``SYNTH_ARGS = -noabc``: this leaves out only the generic ABC pass inside Yosys' ``synth``
-  script. The flow's own ABC mapping onto the ASAP7 cells runs all the same, with its speed
-  script and the delay target taken from the constraints (``-D 1600`` in every unit's
-  synthesis log), so the netlist is mapped for delay.
-* Constraints ``syn/unit/ita_unit.sdc``: the clocks of the whole-design constraints (core
-  1,600 ps; for the aggregator and the dispatcher also the MAC port clocks, 2,560 ps, and the
-  control clock, 5,000 ps), the domains asynchronous to each other; every data port, resets
-  included, has an input or output delay of 20 percent of its domain's period against that
-  domain's clock (MAC stream bits by port, the CPU streams and the control reset on the
-  control clock, every other port on the core clock). A path from an input through logic to
-  an output of a unit has 60 percent of the period. No timing exception.
+``make synth``
+   The stock OpenROAD flow synthesizes the Edge-switch top ``ita_esw_edge``
+   (``syn/edge/config.mk``) with each unit kept as its own module (``syn/keep_units.tcl``
+   marks the top module of every unit; inside a unit the hierarchy is flattened as usual).
+   ``syn/unit_table.sh`` then prints the per-unit table from the flow's Yosys statistics:
+   cells (RAM macros included), flip-flops, RAM macros and cell area; "top" is the logic of
+   the top levels outside the units (reset synchronizers, response gathering). It fails when a
+   unit's module or a figure is missing, or when the units and the top do not add up to the
+   design's total. ``syn/synth_sta.tcl`` (OpenSTA) then times the synthesized netlist, with its
+   hierarchy, against ``syn/ita_esw.sdc`` at the slow corner and writes ``timing.rpt``
+   (WNS, TNS, worst slack, the worst paths of each clock), ``cross.rpt`` (the paths whose
+   logic lies in more than one unit, and the named crossings) and ``summary.txt`` under
+   ``$(BUILD)/flow/edge/sta``. The target fails on a missing report and on a negative worst
+   slack.
+``make synth-lab``
+   The same synthesis, per-unit table and timing report for Lab-min (``syn/lab/config.mk``;
+   the timing step alone is ``make synth-lab-sta``, reports under ``$(BUILD)/flow/lab/sta``);
+   the target fails when a unit is past 40,000 cells, after the timing step.
+``make synth-unit UNIT=<unit> [UNIT_STEP=<step>]``
+   One unit alone in the Edge-switch configuration (``syn/unit/config.mk``, top
+   ``syn/unit/ita_unit_<unit>.sv``, constraints ``syn/unit/ita_unit.sdc``) through flow step
+   ``UNIT_STEP`` (``floorplan``, the default, ``place``, ``cts`` or ``grt``), then
+   ``syn/unit/summary.sh``, which fails on a missing report or section and on a negative worst
+   slack.
+``make pnr [PNR_UNITS=<units>]``
+   The unit-by-unit layout of Lab-min: the same settings and constraints as ``synth-unit``,
+   with ``ITA_CFG = lab`` (the wrapper's parameter ``LAB`` selects ``CFG_LAB``), for each unit
+   of ``PNR_UNITS`` (default all eight) through the stock flow's detailed routing and final
+   report, then ``syn/unit/pnr_check.tcl`` on the final database: the detailed router's DRC
+   count, every signal net with a routed wire, and the worst setup and hold slack at each of
+   the corners ``WC`` (slow) and ``BC`` (fast), with propagated clocks and the parasitics the
+   final report extracted. The target fails on any violation and on a missing file or figure.
 
 What a step's figure means:
 
+after synthesis (``make synth``)
+   Cell delays with pin loads, no wire delay, ideal clocks and no buffering: a net with many
+   loads has the slew of one gate driving every pin. The reset trees are not timed in this
+   report (paths from a reset input or from a register whose name holds ``rst``); every path
+   line gives the largest fanout on its path, so that an unbuffered net can be told.
 ``floorplan``
    After synthesis and the floorplan's timing repair (gate sizing and pin swaps), before
-   placement: cell delays with pin loads, no wire delay, ideal clocks. High-fanout nets are
-   not yet buffered, so in a unit with RAM macros the nets to the macros' address, enable and
-   write-data pins show slews of several nanoseconds: there the floorplan figure is not a
-   timing result.
+   placement; high-fanout nets are not yet buffered, so the nets to the RAM macros' pins show
+   slews of several nanoseconds: there the floorplan figure is not a timing result.
 ``place``
-   After timing-driven global placement, buffering of long and high-fanout nets
-   (``repair_design``) and detailed placement: wire delay estimated from placement, ideal
-   clocks, no timing repair (the stock flow repairs setup first at clock-tree synthesis).
-``cts``
-   After clock-tree synthesis and the flow's ``repair_timing`` (setup, then hold at the fast
-   corner): propagated clocks, wire delay from placement. A register's clock arrives 380 to
-   440 ps after the clock port while input and output delays are taken against the port, so
-   output paths here lose the insertion delay and input paths gain it; register-to-register
-   figures are not affected.
-``grt``
-   After global routing and the flow's ``repair_design`` and ``repair_timing`` on it: wire
-   delay from the global routes, propagated clocks. No detailed routing.
+   After timing-driven global placement, buffering of long and high-fanout nets and detailed
+   placement: wire delay estimated from placement, ideal clocks, no timing repair.
+``cts``, ``grt``
+   After clock-tree synthesis and the flow's setup and hold repair, and after global routing
+   with its repair: propagated clocks. No detailed routing.
+``pnr``
+   After detailed routing and the final report: extracted parasitics, propagated clocks,
+   both corners.
 
-Results
--------
+Settings shared by every run
+----------------------------
 
-RTL: commit ec10f9a for every unit (EM, RSV and SCH were run from a copy of the work tree
+* Slang front end (concurrent assertions ignored), ``SYNTH_ARGS = -noabc`` (this leaves out
+  only the generic ABC pass inside Yosys' ``synth`` script; the flow's ABC mapping onto the
+  ASAP7 cells runs with its speed script and the delay target of the constraints).
+* The RAM map of :doc:`integration` (RAMs): arrays above 4,096 bits in macros, smaller ones of
+  at least 16 words in register-file macros where these are smaller than flops, narrow arrays
+  packed into wide macro words through the write mask.
+* ``CORNER = WC`` (slow libraries for synthesis and setup), ``CORNERS = WC BC``,
+  ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.55``, ``MACRO_PLACE_HALO = 2 2``, no adder
+  map file.
+* Constraints: the clocks of the specification, asynchronous to each other; every data port
+  with an input or output delay of 20 percent of its domain's period (a path from an input
+  through logic to an output of a unit has 60 percent of the period); the clock-domain
+  crossings as :doc:`integration` gives them (maximum delay, data path only, on the
+  synchronizer inputs, the handshake data and the flop storage of the gray-pointer FIFOs;
+  false path to the reset synchronizers' asynchronous pins), each exception with its reason
+  in the SDC. No other exception.
+* Die size of a unit: ``syn/unit/floorplan_pins.tcl`` (before the floorplan) sizes the core of
+  a unit whose ports need more edge than the utilization target gives: the pins may take at
+  most half of the pin positions of the four edges (one every second track of the pin
+  layers), and the utilization is lowered to fit that core.
+
+Lab-min per unit
+----------------
+
+``make synth-lab`` (RTL: commit 9a380cd with the work tree of the parser and the RAM map as
+this chapter describes them and the other units as they stood in the work tree at that
+time; the prefix engine and the replicator are in the top level). Cells after synthesis,
+RAM macros included; area in um2 (cells and macros, no halo).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Area
+   * - CTL
+     - 6,381
+     - 1,316
+     - 0
+     - 946.7
+   * - ING
+     - 47,911
+     - 6,670
+     - 25
+     - 12,364.0
+   * - PRS
+     - 32,887
+     - 7,505
+     - 0
+     - 5,061.9
+   * - RSV
+     - 15,889
+     - 3,891
+     - 1
+     - 2,698.7
+   * - EM
+     - 59,495
+     - 8,472
+     - 0
+     - 7,706.5
+   * - BM
+     - 28,706
+     - 4,445
+     - 17
+     - 16,641.3
+   * - QM
+     - 17,316
+     - 2,073
+     - 12
+     - 5,474.6
+   * - SCH
+     - 26,829
+     - 2,497
+     - 0
+     - 3,346.3
+   * - PED
+     - 103,541
+     - 19,637
+     - 40
+     - 25,548.1
+   * - OBS
+     - 131,933
+     - 20,797
+     - 53
+     - 22,896.4
+   * - LPM
+     - 3,632
+     - 551
+     - 23
+     - 8,085.4
+   * - MCR
+     - 8,810
+     - 2,133
+     - 1
+     - 1,464.9
+   * - top
+     - 483
+     - 20
+     - 0
+     - 53.6
+   * - all
+     - 483,813
+     - 80,007
+     - 172
+     - 112,288.5
+
+Against the aim of 40,000 cells per unit: CTL, PRS, RSV, BM, QM, SCH, LPM and MCR are within
+it; ING (47,911), EM (59,495), PED (103,541) and OBS (131,933) are past it. ``make
+synth-lab`` fails for that reason. What makes them large, read from the netlist (flip-flops
+by register):
+
+* ING: the event FIFOs of the five sources in flops (16 words of 17 to 20 bits; 1,408
+  flip-flops with their write and read multiplexers), the row prefetch registers (640), the
+  frame writers' row assembly (640) and the drop-event counters of ``ita_ing_evt`` (560). The
+  event FIFOs are below the size where a register-file tile is smaller than flops; the
+  remaining cells are the packer's and row reader's word multiplexers. Not changed in this
+  release.
+* EM: the four ways of both hash tables in both lookup copies are 16 arrays of 8 words of 76
+  bits in flops (4,864 flip-flops, 1,216 read-register bits); 8 words are below the smallest
+  register-file tile (32 words).
+* PED: the egress FIFOs (``ita_sync_fifo`` of 8 words of 137 bits per port: 5,400
+  flip-flops), the next-hop tables in flops (16 x 97 and 16 x 70), the descriptor FIFOs of
+  the read contexts (2 x 267 per port) and the editor's plan and snapshot registers.
+* OBS: the counter banks' RAMs of 5 and 8 words of 128 bits in flops and four 128-bit pipeline
+  registers per bank (``base2_r``, ``last_r``, ``o_acc_data``, ``snp_fwd_data_r``: 5,888
+  flip-flops).
+
+The parser came to its size by leaving out, where the core word is narrower than the headers
+need, the stage branches that finish a header for the packet that starts in the word (the
+position analysis of :doc:`prs`: in a 16-byte word no header after the Ethernet
+header can be complete in its packet's first word). Its fields then stay constant in the head
+slot of every later boundary register and synthesis removes them: 43,104 cells and 9,462
+flip-flops before, 33,461 and 7,500 after (``make synth-unit UNIT=prs ITA_CFG=lab
+UNIT_STEP=synth``, which stops after synthesis with "summary: unknown stage synth"; the
+figures are the flow's synthesis statistics). An assertion in each stage checks that the
+branch left out would have changed nothing; the parser bench passes with it in both
+configurations (``make test TB=prs``, eight runs each).
+
+Lab-min whole-design timing after synthesis
+-------------------------------------------
+
+``make synth-lab-sta`` (the timing step of ``make synth-lab``, on the netlist of the table
+above; OpenSTA, slow corner, ``syn/ita_esw.sdc``, reset trees not timed, no wire delay, no
+buffering): worst slack +229.2 ps, no failing endpoint. Of the worst path to each of the
+12,162 endpoints searched (the worst 5,000 of each clock), 3,814 have logic in more than one
+unit; their worst slack per chain of units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Units (logic in order)
+     - Paths
+     - Worst slack
+     - Worst path
+   * - RSV, EM
+     - 17
+     - +229.2 ps
+     - RSV ``s2_vld_r`` to EM ``g_tbl[0].u_table.h_r`` (the lookup request into the
+       bucket hash)
+   * - OBS, top, ING
+     - 241
+     - +302.3 ps
+     - OBS ``sweep_r`` through the top's init-done gathering to ING's status FIFO read
+       pointers
+   * - BM, OBS
+     - 3,556
+     - +333.8 ps
+     - BM ``u_enq.o_evt_drop`` (event bus) to OBS ``g_bank[5].u_bank.sdef_r``
+
+The parser's ready into the aggregator, timed alone (``report_checks -through`` the parser's
+``o_rdy``): from ING's core-bus output register through 7 cells of PRS (the start-of-frame
+credit check) and 8 cells of ING (its output slice) to ING's output register, arrival
+729.4 ps, slack +862.1 ps. These are figures before placement and buffering. No register
+was added on these paths in this release: none of them fails in this run, and the
+Edge-switch figures, with the wider words, are not measured (below).
+
+Lab-min layout, ``make pnr``
+----------------------------
+
+The parser (``make pnr PNR_UNITS=prs``; RTL as in the Lab-min table) is the first unit laid
+out. Figures of its steps, each from the flow's report of the step (``syn/unit/summary.sh``
+on the ``pnr`` work folder), slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - WNS / TNS / worst slack (ps)
+     - Worst path (path cells)
+   * - floorplan
+     - 0 / 0 / +500.5
+     - input ``i_ctl`` (start-of-frame metadata) to ``g_bnd[0]`` ``t.nxt_type`` (17)
+   * - place
+     - 0 / 0 / +198.0
+     - input ``i_res_hold`` to the result stage's pending register (11): the hold fans out
+       to the enables of every boundary register
+   * - cts
+     - 0 / 0 / +246.9
+     - ``g_bnd[6]`` ``t.nxt_r`` to ``g_bnd[7]`` ``t.nxt_type`` (21)
+   * - grt
+     - 0 / 0 / +193.6
+     - ``g_bnd[6]`` ``t.nxt_r`` to ``g_bnd[7]`` ``t.nxt_type`` (21)
+
+Die: 1,138 ports, not pin-limited (``floorplan_pins``: core side 113.2 um for the utilization
+target, 54.6 um for the pins). Hold after the clock-tree step's repair (no hold violation
+found to repair): worst +40.6 ps at the fast corner; after global routing +40.2 ps. Global
+routing: no overflow on any layer (12.7 percent of the routing resources used).
+A copy of ``syn/unit/pnr_check.tcl`` pointed at the clock-tree database, with parasitics
+estimated from placement (a check of the script, not a sign-off figure), gives setup +246.9 ps (slow) and +730.9 ps (fast), hold +41.5 ps (slow) and
++40.6 ps (fast), and fails as it must there: no router DRC report, 32,344 signal nets without
+wires.
+
+Detailed routing was started and did not finish in the time of this run (it was stopped in
+the router's pin access), so the parser has no routed figure yet: no router DRC count, no
+sign-off check and no ``make pnr`` pass. This is a miss of this release; its best figures are
+those of global routing above (setup +193.6 ps at the slow corner, hold +40.2 ps at the fast
+corner, no overflow).
+
+
+Units alone, Edge-switch configuration (commit ec10f9a)
+--------------------------------------------------------
+
+These figures were made before the RAM map and the clock-domain constraints of this chapter
+(clock groups then cut every path between clocks), with the same targets. RTL: commit ec10f9a
+for every unit (EM, RSV and SCH were run from a copy of the work tree
 taken before that commit; their files and the packages they read differ from the commit only
 in comments). Slack in ps at the slow corner; TNS the total negative slack; cells after
 synthesis (macros included); "path cells" the cells of the worst path after its start
@@ -169,24 +402,150 @@ Per unit:
 * Dispatcher (PED): +448.8 ps at the floorplan step (no macros, so no unbuffered macro nets;
   no wire delay); not placed.
 
-What was not run
-----------------
+Edge-switch
+-----------
 
-* Placement of EM, QM, BM, ING and PED; clock-tree synthesis and routing of every unit but
-  the parser; detailed routing of any unit. The 20 minutes per unit did not allow them (EM
-  stopped in macro placement after 9 minutes; ING and PED have 176,000 and 268,000 cells,
-  against 64,000 for the parser, whose placement took 11 minutes).
-* Placement of SCH: ``make synth-unit UNIT=sch UNIT_STEP=place`` fails at pin placement
-  (1,405 ports on the perimeter of a die sized for 1,968 cells at 40 percent utilization:
-  "Number of IO pins (1405) exceeds maximum number of available positions (1060)"). The
-  shared configuration sizes every die by utilization; a pin-limited unit needs a larger
-  die. Known issue.
-* The control unit and the counter engine (both on the core clock) were not in this
-  measurement.
-* Hold timing and the fast corner are in the flow's reports (the clock-tree step repairs
-  hold) but are not figures of this chapter.
-* Whole-design runs: ``make synth`` (Edge-switch) and ``make pnr`` (Lab-min) are not covered
-  here.
-* A unit's figures hold for its ports under the 20 percent convention; paths that cross
-  units combinationally (ready and credit signals) are timed only by a whole-design run,
-  which was not made.
+Whole design, ``make synth``
+   The run of this release (RTL: commit 9a380cd with the work tree as it stood at its start,
+   before the RAM map's register-file branch, the parser change and the clock-domain rules of
+   this chapter; the prefix engine and the replicator were not yet in the top level) finished
+   synthesis after 2 hours 42 minutes. Its per-unit table (``syn/unit_table.sh`` on the
+   run's statistics; cells with RAM macros, area in um2 with the macros):
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Unit
+        - Cells
+        - Flip-flops
+        - Macros
+        - Area
+      * - CTL
+        - 6,535
+        - 1,357
+        - 0
+        - 970.0
+      * - ING
+        - 177,777
+        - 19,095
+        - 324
+        - 110,355.1
+      * - PRS
+        - 64,225
+        - 12,949
+        - 0
+        - 9,595.3
+      * - RSV
+        - 11,514
+        - 2,368
+        - 32
+        - 10,475.6
+      * - EM
+        - 77,017
+        - 3,592
+        - 640
+        - 184,062.3
+      * - BM
+        - 123,143
+        - 6,205
+        - 517
+        - 788,286.1
+      * - QM
+        - 145,188
+        - 6,149
+        - 896
+        - 261,067.6
+      * - SCH
+        - 1,915
+        - 236
+        - 0
+        - 243.0
+      * - PED
+        - 269,168
+        - 51,894
+        - 0
+        - 37,356.2
+      * - OBS
+        - 109,113
+        - 20,453
+        - 6
+        - 17,327.8
+      * - top
+        - 344
+        - 36
+        - 0
+        - 44.8
+      * - all
+        - 985,939
+        - 124,334
+        - 2,415
+        - 1,419,783.9
+
+   The run was stopped while the flow read the netlist into its database, before the timing
+   step: there is no whole-design timing report of the Edge-switch yet, and the paths that
+   cross units are measured in Lab-min only (above). The macro counts are those of the
+   earlier RAM map (EM 640, QM 896, BM 517); the register-file packing of this chapter is
+   not in this run.
+
+Parser and aggregator placed, ``make synth-unit UNIT=<unit> UNIT_STEP=place``
+   RTL of the parser and the aggregator as in this chapter (work tree at the same time as the
+   Lab-min table), constraints with the clock-domain rules above.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Unit
+        - Make target
+        - Cells / flip-flops / macros
+        - WNS / TNS / worst slack (ps)
+        - Worst path (path cells)
+      * - PRS
+        - ``make synth-unit UNIT=prs``
+        - 64,139 / 12,925 / 0
+        - 0 / 0 / +348.5
+        - ``g_bnd[4]`` ``t`` to ``g_bnd[5]`` ``t`` (24)
+      * - PRS
+        - ``make synth-unit UNIT=prs UNIT_STEP=place``
+        - same
+        - 0 / 0 / +107.5
+        - ``g_bnd[6]`` ``t.nxt_r`` to ``g_bnd[7]`` ``t.nxt_type`` (24)
+      * - ING
+        - ``make synth-unit UNIT=ing``
+        - 188,353 / 20,145 / 300
+        - 0 / 0 / +232.8
+        - ``g_port[6]`` packet FIFO read pointer to ``u_tbl.o_ta_rsp`` (21)
+      * - ING
+        - ``make synth-unit UNIT=ing UNIT_STEP=place``
+        - same
+        - not measured
+        - stopped in macro placement (300 macros) after 40 minutes
+
+   The aggregator's placement is a miss of this release: its floorplan figure (no wire
+   delay, +232.8 ps) is its best. Its 300 macros are the per-port packet FIFOs and status
+   FIFOs (``fakeregfile_128x64``; 324 before the register-file packing).
+
+What was not run, and misses
+----------------------------
+
+* The whole-design timing step of ``make synth`` (Edge-switch): see the Edge-switch section.
+* Placement of the Edge-switch units other than the parser; the aggregator was stopped in
+  macro placement (its floorplan figure is above). Placement of EM, QM, BM, PED and SCH in
+  this configuration is for the rewritten units, at the end of this release's work.
+* ``make pnr`` of the Lab-min units other than the parser: they follow at release. ING, EM,
+  PED and OBS are past the 40,000 cells aimed at (best figures in the Lab-min table); CTL and
+  OBS have no unit wrapper yet (``PNR_UNITS`` covers the eight units with one), so ``make
+  pnr`` does not yet cover the whole of Lab-min.
+* The gate-level test of Lab-min's synthesized netlist (one top-level test in Icarus, leaving
+  reset with every control output known) was not run.
+* The die sizing for pins (``syn/unit/floorplan_pins.tcl``) ran for PRS (1,138 pins), ING
+  (1,819 pins) and SCH (1,429 pins), none of them pin-limited now: SCH, whose placement failed
+  at pin placement before (1,405 ports on a die sized for 1,968 cells), has grown to 74,455
+  cells (floorplan: worst slack +272.6 ps, ``make synth-unit UNIT=sch``), whose core side of
+  155.0 um exceeds the 68.6 um its pins need. The rule has not been shown by a pin-limited
+  run.
+* Hold timing and the fast corner are checked only by ``make pnr``; the synthesis and
+  placement figures are slow-corner setup figures.
+* The RAM map's register-file and packing branch was checked in simulation against the flop
+  model for 12 shapes (one-read one-write, dual-clock with both clocks the same, and
+  one-port, random reads and writes, macro models of ``syn/ram/models``); that check is a
+  bench outside the project's test suite and was not added to it.

@@ -78,15 +78,27 @@ RAMs
 Every memory is an instance of ``ita_ram_1p`` (one port), ``ita_ram_1r1w`` (one read, one
 write, one clock) or ``ita_ram_2c`` (one read, one write, two clocks). Their bodies are the
 simulation models and the flop implementation. With the define ``ITA_ASAP7`` (set by the
-flow settings in ``syn/``), an array above 4,096 bits is built from tiles of the ASAP7
-platform's macros instead:
+flow settings in ``syn/``), the RAM map (``syn/ram/ita_ram_map_pkg.sv``) builds an array from
+the ASAP7 platform's macros instead of flops:
 
-* ``ita_ram_1p`` uses ``fakeram7_256x256`` (or ``64x256`` for 64 words or fewer) above 64
-  bits of width, ``fakeram7_2048x39`` for 2,048 words or more, else ``fakeram7_256x32`` or
-  ``fakeram7_128x64``;
-* ``ita_ram_1r1w`` and ``ita_ram_2c`` use the register-file macros ``fakeregfile_32x46``,
-  ``64x64`` or ``128x64`` with separate read and write clocks (tied together for
-  ``ita_ram_1r1w``) and the write mask held at all ones.
+* an array above 4,096 bits always: ``ita_ram_1p`` in the one-port macros
+  ``fakeram7_256x256`` (or ``64x256`` for 64 words or fewer) above 64 bits of width,
+  ``fakeram7_2048x39`` for 2,048 words or more, else ``fakeram7_256x32`` or
+  ``fakeram7_128x64``; ``ita_ram_1r1w`` and ``ita_ram_2c`` in the register-file macros;
+* an array of 4,096 bits or fewer and at least 16 words, of any of the three wrappers, in the
+  register-file macros when their area, with the placement halo of 2 um a side, is at most
+  two thirds of that of the flop array (0.45 um2 a bit: flip-flop, write-enable multiplexer
+  and share of the read multiplexer); else flops. A one-port array then uses the read and
+  the write port of the macro for its one access.
+
+The register-file macros are ``fakeregfile_32x46``, ``64x64`` and ``128x64`` (one read and one
+write port, separate read and write clocks, tied together for ``ita_ram_1r1w`` and
+``ita_ram_1p``, and a write mask). The map picks the shape whose tiles take the least area.
+A narrow array is packed: K = 2, 4, ... words share one macro word of K times their width
+(at most 64 bits), the write mask writes one of them and the low read-address bits, held in a
+register of the read clock, select one after the macro; K is the one that gives the least
+tile area. The upper address bits select the tile; the read data of the tile read last is
+selected by a registered tile index. The read latency stays one cycle.
 
 The platform has no behavioural models of its macros; ``syn/ram/models/`` holds models
 written for this project, used only for gate-level simulation. A read of the word written on
@@ -95,9 +107,31 @@ the same edge returns the old word in both the wrapper and the macro models.
 Synthesis and layout
 --------------------
 
-``syn/ita_esw.sdc`` defines the clocks (core 1,600 ps, ports 2,560 ps, control 5,000 ps) as
-asynchronous groups and puts an input or output delay of 20 percent of the period on every
-data port against its own clock. ``syn/edge/config.mk`` and ``syn/lab/config.mk`` are the
-OpenROAD-flow settings (slang front end, ``-noabc``, the macros above, slow and fast corners).
-``make synth`` synthesizes the Edge-switch configuration; ``make pnr`` takes Lab-min through
-the whole flow. Neither runs in the per-landing CI; the README states which were run.
+``syn/ita_esw.sdc`` defines the clocks (core 1,600 ps, ports 2,560 ps, control 5,000 ps) and
+puts an input or output delay of 20 percent of the period on every data port against its own
+clock. The domains are asynchronous to each other and are not cut by clock groups: every
+crossing is one of the common cells, and the constraints find them by their register names:
+
+* the first flop of every two-flop synchronizer (``ita_sync_2ff`` register ``meta_r``, in
+  the instances named ``*_sync`` and ``*_lvl``), that is the gray-coded FIFO pointers, the
+  handshake request and acknowledge toggles and the synchronized levels;
+* the handshake data register (``ita_cdc_handshake``, ``src_data_r`` to ``dst_data_r``);
+* the storage of a gray-pointer FIFO built in flops (``ita_async_fifo``, the flop array of its
+  ``ita_ram_2c`` to its read register).
+
+Each gets a maximum delay, data path only (clock latency ignored, no hold check), of the
+shortest clock period of the block, 1,600 ps, so that the bits of a gray pointer arrive
+within one cycle of either clock of each other. The asynchronous reset pins of the reset
+synchronizers (``ita_reset_sync``) are a false path: the reset asserts asynchronously by design
+and its release is retimed by the synchronizer's two flops. Any other path between two clocks
+is timed as a synchronous path, so an unsynchronized crossing shows as a failing path. An
+integrator who renames these instances keeps the patterns in step; with more than one clock
+and no synchronizer found the constraints stop with an error.
+
+``syn/edge/config.mk`` and ``syn/lab/config.mk`` are the OpenROAD-flow settings of the whole
+design (slang front end, ``-noabc``, the macros above, slow and fast corners, each unit kept
+as its own module for the per-unit table); ``syn/unit/config.mk`` and ``syn/unit/ita_unit.sdc``
+serve one unit alone, in either configuration. ``make synth`` synthesizes and times the
+Edge-switch configuration, ``make synth-lab`` synthesizes Lab-min, ``make pnr`` lays Lab-min
+out unit by unit. None of them runs in the per-landing CI; the implementation chapter
+(:doc:`implementation`) gives what was run and its figures.

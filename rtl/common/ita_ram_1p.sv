@@ -5,7 +5,8 @@
 // Latency: o_rdata holds the word read one cycle after the read; it keeps its value until the
 // next read (a write does not change o_rdata).
 // Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits) map to the
-// platform's one-port macros (syn/, the RAM map); smaller ones are flops.
+// platform's one-port macros, smaller ones to its register-file macros where the RAM map
+// (syn/ram) finds them smaller than flops, else to flops.
 // This body is the simulation model and the flop implementation.
 // Handshakes: none; one access per cycle, never refused.
 module ita_ram_1p
@@ -29,10 +30,14 @@ module ita_ram_1p
   end
 
 `ifdef ITA_ASAP7
-  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS become macro tiles.
+  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS become one-port macro
+  // tiles; smaller ones go into register-file tiles where the RAM map finds them smaller
+  // than flops (ita_ram_map_pkg, syn/ram).
   localparam bit USE_MACRO = (W * D > RAM_FLOP_MAX_BITS);
+  localparam bit USE_RF = !USE_MACRO && ita_ram_map_pkg::use_rf(W, D);
 `else
   localparam bit USE_MACRO = 1'b0;
+  localparam bit USE_RF = 1'b0;
 `endif
 
   if (USE_MACRO) begin : g_macro
@@ -45,6 +50,21 @@ module ita_ram_1p
         .i_we   (i_we),
         .i_addr (i_addr),
         .i_wdata(i_wdata),
+        .o_rdata(o_rdata)
+    );
+  end else if (USE_RF) begin : g_rf
+    // One port on a one-read one-write tile: the access is a write or a read of one address.
+    ita_ram_rf_asap7 #(
+        .W(W),
+        .D(D)
+    ) u_tiles (
+        .i_wclk (i_clk),
+        .i_we   (i_ce & i_we),
+        .i_waddr(i_addr),
+        .i_wdata(i_wdata),
+        .i_rclk (i_clk),
+        .i_re   (i_ce & ~i_we),
+        .i_raddr(i_addr),
         .o_rdata(o_rdata)
     );
   end else begin : g_flops

@@ -5,8 +5,9 @@
 // Latency: o_rdata holds the word one cycle after i_re and keeps it until the next read.
 // Hazard: a read of the address written in the same cycle returns the OLD word; a unit that
 // needs the new one forwards it itself.
-// Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits) map to the
-// platform's macros (syn/, the RAM map); smaller ones are flops.
+// Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits), and smaller ones
+// that the RAM map (syn/ram) finds smaller in macro tiles than in flops, map to the
+// platform's macros; the others are flops.
 // This body is the simulation model and the flop implementation.
 // Handshakes: none; one read and one write per cycle, never refused.
 module ita_ram_1r1w
@@ -32,8 +33,10 @@ module ita_ram_1r1w
   end
 
 `ifdef ITA_ASAP7
-  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS become macro tiles.
-  localparam bit USE_MACRO = (W * D > RAM_FLOP_MAX_BITS);
+  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS, and smaller ones that the
+  // RAM map finds smaller in register-file tiles than in flops (ita_ram_map_pkg, syn/ram),
+  // become macro tiles.
+  localparam bit USE_MACRO = ita_ram_map_pkg::use_rf(W, D);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -4,8 +4,9 @@
 // Contents are not reset. The owner guarantees that a word is not read while it is written
 // (a FIFO reads only entries whose write pointer has crossed).
 // Latency: o_rdata holds the word one i_rclk cycle after i_re, until the next read.
-// Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits) map to the
-// platform's two-clock register-file macros (syn/, the RAM map); smaller ones are flops.
+// Synthesis: arrays above ita_common_pkg::RAM_FLOP_MAX_BITS (4,096 bits), and smaller ones
+// that the RAM map (syn/ram) finds smaller in macro tiles than in flops, map to the
+// platform's two-clock register-file macros; the others are flops.
 // This body is the simulation model.
 // Handshakes: none; one write per i_wclk cycle and one read per i_rclk cycle, never refused.
 module ita_ram_2c
@@ -32,8 +33,10 @@ module ita_ram_2c
   end
 
 `ifdef ITA_ASAP7
-  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS become macro tiles.
-  localparam bit USE_MACRO = (W * D > RAM_FLOP_MAX_BITS);
+  // Synthesis for the ASAP7 flow: arrays above RAM_FLOP_MAX_BITS, and smaller ones that the
+  // RAM map finds smaller in register-file tiles than in flops (ita_ram_map_pkg, syn/ram),
+  // become macro tiles.
+  localparam bit USE_MACRO = ita_ram_map_pkg::use_rf(W, D);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

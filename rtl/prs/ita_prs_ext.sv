@@ -33,6 +33,8 @@ module ita_prs_ext
   localparam int unsigned STG = (IDX == 0) ? STG_EXT0 : STG_EXT1;
   localparam off_set_t OFFS = hdr_offs(STG);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_EXT);
+  // The head packet's header can be finished in its first word (else the stage waits).
+  localparam bit HEAD_DONE = head_done_possible(CFG, OFFS, HI_EXT);
   localparam logic [FB_MAX-1:0] FMASK = byte_mask(HI_EXT + 1);
 
   logic    mine_t;
@@ -78,7 +80,7 @@ module ita_prs_ext
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The header byte array is wider than the bytes this stage reads.
-  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b);
+  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b, bit done_ok);
     prs_slot_t        o;
     logic      [ 7:0] kind;
     logic      [ 7:0] nh;
@@ -116,6 +118,8 @@ module ita_prs_ext
         o = slot_stop(s);
       end else if (s.nxt_r >= rpos_t'(WB - int'(HI_EXT))) begin
         o = slot_wait(s);
+      end else if (!done_ok) begin
+        o = slot_wait(s);
       end else if (cut) begin
         o = slot_trunc(s);
       end else if (over_win) begin
@@ -151,8 +155,8 @@ module ita_prs_ext
 
   always_comb begin
     o_rec   = i_rec;
-    o_rec.t = parse(i_rec.t, mine_t, byte_t);
-    o_rec.h = parse(i_rec.h, mine_h, byte_w);
+    o_rec.t = parse(i_rec.t, mine_t, byte_t, 1'b1);
+    o_rec.h = parse(i_rec.h, mine_h, byte_w, HEAD_DONE);
   end
 
   if (IDX > 1) begin : g_param_error
@@ -162,5 +166,13 @@ module ita_prs_ext
   a_coll_impossible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) COLL_OK || !(need_t && need_h))
   else $error("ita_prs_ext: collision where the position sets exclude one");
+
+  // Where the head packet's header cannot be finished in its first word, leaving out the
+  // finishing branch for that slot changes nothing.
+  a_head_done_unreachable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) HEAD_DONE || (o_rec.h == parse(
+      i_rec.h, mine_h, byte_w, 1'b1
+  )))
+  else $error("ita_prs_ext: head packet finished a header the position analysis excludes");
 
 endmodule : ita_prs_ext

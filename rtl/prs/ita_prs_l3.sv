@@ -34,6 +34,9 @@ module ita_prs_l3
   localparam int NL = WB / 2;  // 16-bit lanes of the word
   localparam off_set_t OFFS = hdr_offs(STG_L3);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_L3);
+  // The head packet's header can be finished in its first word (else the stage waits): an
+  // IPv4 header of the least size (IPv6 needs more).
+  localparam bit HEAD_DONE = head_done_possible(CFG, OFFS, IPV4_HDR_MIN_B - 1);
   // Bytes 0..39 (IPv4 uses 0..19, IPv6 0..39).
   localparam logic [FB_MAX-1:0] FMASK = byte_mask(IPV6_HDR_B);
 
@@ -114,7 +117,7 @@ module ita_prs_l3
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The header byte array is wider than the bytes this stage reads.
-  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b);
+  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b, bit done_ok);
     prs_slot_t        o;
     logic      [ 3:0] ver;
     logic      [ 3:0] ihl;
@@ -156,6 +159,8 @@ module ita_prs_l3
       end else if (exceeds(16'(hl4), rword)) begin
         // Options still to come: the checksum covers them.
         o = slot_wait(s);
+      end else if (!done_ok) begin
+        o = slot_wait(s);
       end else begin
         o.res.present[HDR_IPV4] = 1'b1;
         o.res.off.l3 = hdr_off_t'(s.nxt_h);
@@ -186,6 +191,8 @@ module ita_prs_l3
       end else if (past_window(s, hsum_t'(IPV6_HDR_B))) begin
         o = slot_stop(s);
       end else if (s.nxt_r >= rpos_t'(WB - int'(IPV6_HDR_B - 1))) begin
+        o = slot_wait(s);
+      end else if (!done_ok) begin
         o = slot_wait(s);
       end else begin
         o.res.present[HDR_IPV6] = 1'b1;
@@ -232,8 +239,8 @@ module ita_prs_l3
 
   always_comb begin
     o_rec             = i_rec;
-    o_rec.t           = parse(i_rec.t, mine_t, byte_t);
-    o_rec.h           = parse(i_rec.h, mine_h, byte_w);
+    o_rec.t           = parse(i_rec.t, mine_t, byte_t, 1'b1);
+    o_rec.h           = parse(i_rec.h, mine_h, byte_w, HEAD_DONE);
     o_rec.csum        = '0;
     o_rec.csum.vld    = x4;
     o_rec.csum.slot_h = ~need_t;
@@ -256,5 +263,13 @@ module ita_prs_l3
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mine_t |-> (hi_here_t == ((int'(r_t) + hi_chk) >= 0)))
   else $error("ita_prs_l3: tail need table disagrees with the header end");
+
+  // Where the head packet's header cannot be finished in its first word, leaving out the
+  // finishing branch for that slot changes nothing.
+  a_head_done_unreachable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) HEAD_DONE || (o_rec.h == parse(
+      i_rec.h, mine_h, byte_w, 1'b1
+  )))
+  else $error("ita_prs_l3: head packet finished a header the position analysis excludes");
 
 endmodule : ita_prs_l3

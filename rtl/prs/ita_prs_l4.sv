@@ -30,6 +30,8 @@ module ita_prs_l4
   localparam off_set_t OFFS = hdr_offs(STG_L4);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_L4);
   localparam int HI_UDP = 3;  // UDP and TCP ports: bytes 0..3
+  // The head packet's header can be finished in its first word (else the stage waits).
+  localparam bit HEAD_DONE = head_done_possible(CFG, OFFS, HI_UDP);
   // Ports, data offset and flags.
   localparam logic [FB_MAX-1:0] FMASK = byte_mask(HI_UDP + 1) | (FB_MAX'(2'b11) << TCP_DOFF_OFS);
 
@@ -81,7 +83,7 @@ module ita_prs_l4
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The header byte array is wider than the bytes this stage reads.
-  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b);
+  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b, bit done_ok);
     prs_slot_t       o;
     logic            tcp;
     hsum_t           minsz;
@@ -106,6 +108,8 @@ module ita_prs_l4
       end else if (past_window(s, minsz)) begin
         o = slot_stop(s);
       end else if (s.nxt_r >= (tcp ? rpos_t'(WB - int'(HI_L4)) : rpos_t'(WB - HI_UDP))) begin
+        o = slot_wait(s);
+      end else if (!done_ok) begin
         o = slot_wait(s);
       end else if (exceeds(16'(sz), room_frame(s, 0))) begin
         o = slot_trunc(s);
@@ -135,12 +139,20 @@ module ita_prs_l4
 
   always_comb begin
     o_rec   = i_rec;
-    o_rec.t = parse(i_rec.t, mine_t, byte_t);
-    o_rec.h = parse(i_rec.h, mine_h, byte_w);
+    o_rec.t = parse(i_rec.t, mine_t, byte_t, 1'b1);
+    o_rec.h = parse(i_rec.h, mine_h, byte_w, HEAD_DONE);
   end
 
   a_coll_impossible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) COLL_OK || !(need_t && need_h))
   else $error("ita_prs_l4: collision where the position sets exclude one");
+
+  // Where the head packet's header cannot be finished in its first word, leaving out the
+  // finishing branch for that slot changes nothing.
+  a_head_done_unreachable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) HEAD_DONE || (o_rec.h == parse(
+      i_rec.h, mine_h, byte_w, 1'b1
+  )))
+  else $error("ita_prs_l4: head packet finished a header the position analysis excludes");
 
 endmodule : ita_prs_l4

@@ -30,6 +30,8 @@ module ita_prs_mpls
   localparam int unsigned STG = (IDX == 0) ? STG_MPLS0 : STG_MPLS1;
   localparam off_set_t OFFS = hdr_offs(STG);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_MPLS);
+  // The head packet's header can be finished in its first word (else the stage waits).
+  localparam bit HEAD_DONE = head_done_possible(CFG, OFFS, HI_MPLS);
   localparam logic [FB_MAX-1:0] FMASK = byte_mask(HI_MPLS + 1);
 
   logic    mine_t;
@@ -75,7 +77,7 @@ module ita_prs_mpls
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The header byte array is wider than the bytes this stage reads.
-  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b);
+  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b, bit done_ok);
     prs_slot_t        o;
     logic      [31:0] lse;
     logic             bos;
@@ -88,6 +90,8 @@ module ita_prs_mpls
       if (past_frame(s, hsum_t'(MPLS_LSE_B))) begin
         o = slot_trunc(s);
       end else if (s.nxt_r >= rpos_t'(WB - int'(HI_MPLS))) begin
+        o = slot_wait(s);
+      end else if (!done_ok) begin
         o = slot_wait(s);
       end else begin
         if (IDX == 0) begin
@@ -122,8 +126,8 @@ module ita_prs_mpls
 
   always_comb begin
     o_rec   = i_rec;
-    o_rec.t = parse(i_rec.t, mine_t, byte_t);
-    o_rec.h = parse(i_rec.h, mine_h, byte_w);
+    o_rec.t = parse(i_rec.t, mine_t, byte_t, 1'b1);
+    o_rec.h = parse(i_rec.h, mine_h, byte_w, HEAD_DONE);
   end
 
   if (IDX > 1) begin : g_param_error
@@ -133,5 +137,13 @@ module ita_prs_mpls
   a_coll_impossible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) COLL_OK || !(need_t && need_h))
   else $error("ita_prs_mpls: collision where the position sets exclude one");
+
+  // Where the head packet's header cannot be finished in its first word, leaving out the
+  // finishing branch for that slot changes nothing.
+  a_head_done_unreachable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) HEAD_DONE || (o_rec.h == parse(
+      i_rec.h, mine_h, byte_w, 1'b1
+  )))
+  else $error("ita_prs_mpls: head packet finished a header the position analysis excludes");
 
 endmodule : ita_prs_mpls

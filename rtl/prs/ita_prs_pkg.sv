@@ -458,6 +458,16 @@ package ita_prs_pkg;
     return o;
   endfunction
 
+  // 1 when a stage can finish a header with start offsets offs, of which it must have bytes
+  // 0..hi, in the word where the header's packet starts (the head packet of that word): the
+  // header then starts at position h >= its earliest offset, so its byte hi must fit the word
+  // from there. Where it cannot (narrow cores), the stage only ever waits for the head packet,
+  // and its finishing branch is left out for that slot (the fields it would gather stay
+  // constant there and synthesis removes them from the boundary registers).
+  function automatic bit head_done_possible(cfg_t c, off_set_t offs, int unsigned hi);
+    return (off_first(offs) + hi) < core_bytes(c);
+  endfunction
+
   // 1 when one word can carry bytes 0..hi of a header with start offsets offs for two packets:
   // the tail packet's last word starts at its frame offset b0 (a multiple of 8, at least 8),
   // holds t >= max(1, 60 - b0) of its bytes, and the head packet starts at lane sh with

@@ -30,6 +30,8 @@ module ita_prs_vlan
   localparam int unsigned STG = (IDX == 0) ? STG_VLAN0 : STG_VLAN1;
   localparam off_set_t OFFS = hdr_offs(STG);
   localparam bit COLL_OK = coll_possible(CFG, OFFS, HI_VLAN);
+  // The head packet's header can be finished in its first word (else the stage waits).
+  localparam bit HEAD_DONE = head_done_possible(CFG, OFFS, HI_VLAN);
   localparam logic [FB_MAX-1:0] FMASK = byte_mask(VLAN_TAG_B);
 
   localparam int unsigned H0 = off_first(OFFS);  // the tag's only frame offset
@@ -93,7 +95,7 @@ module ita_prs_vlan
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The header byte array is wider than the bytes this stage reads.
-  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b);
+  function automatic prs_slot_t parse(prs_slot_t s, logic mine, hbytes_t b, bit done_ok);
     prs_slot_t o;
     logic [15:0] tci;
     logic [15:0] et;
@@ -106,6 +108,8 @@ module ita_prs_vlan
       if (s.res.meta.len < LEN_W'(H0 + VLAN_TAG_B)) begin
         o = slot_trunc(s);
       end else if (s.wofs <= rpos_t'(int'(H0) + int'(HI_VLAN) - WB)) begin
+        o = slot_wait(s);
+      end else if (!done_ok) begin
         o = slot_wait(s);
       end else begin
         o.res.ethertype = et;
@@ -136,8 +140,8 @@ module ita_prs_vlan
 
   always_comb begin
     o_rec   = i_rec;
-    o_rec.t = parse(i_rec.t, mine_t, byte_t);
-    o_rec.h = parse(i_rec.h, mine_h, byte_w);
+    o_rec.t = parse(i_rec.t, mine_t, byte_t, 1'b1);
+    o_rec.h = parse(i_rec.h, mine_h, byte_w, HEAD_DONE);
   end
 
   if (IDX > 1) begin : g_param_error
@@ -164,5 +168,13 @@ module ita_prs_vlan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mine_h |-> (i_rec.h.nxt_h == hofs_t'(H0)) && (r_h == rpos_t'(H0) - i_rec.h.wofs))
   else $error("ita_prs_vlan: head tag not at its fixed offset");
+
+  // Where the head packet's header cannot be finished in its first word, leaving out the
+  // finishing branch for that slot changes nothing.
+  a_head_done_unreachable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) HEAD_DONE || (o_rec.h == parse(
+      i_rec.h, mine_h, byte_w, 1'b1
+  )))
+  else $error("ita_prs_vlan: head packet finished a header the position analysis excludes");
 
 endmodule : ita_prs_vlan

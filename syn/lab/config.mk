@@ -5,11 +5,14 @@ export DESIGN_NICKNAME = ita_esw_lab
 export ITA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export VERILOG_FILES = $(shell $(ITA_ROOT)/syn/flist.sh $(ITA_ROOT)/rtl/ita_esw.f) \
-  $(ITA_ROOT)/syn/ram/ita_ram_1p_asap7.sv $(ITA_ROOT)/syn/ram/ita_ram_rf_asap7.sv
+  $(ITA_ROOT)/syn/ram/ita_ram_map_pkg.sv $(ITA_ROOT)/syn/ram/ita_ram_1p_asap7.sv \
+  $(ITA_ROOT)/syn/ram/ita_ram_rf_asap7.sv
 export VERILOG_DEFINES = -DITA_ASAP7 -DSYNTHESIS
 export SDC_FILE = $(ITA_ROOT)/syn/ita_esw.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Each unit stays its own module for the per-unit table (syn/keep_units.tcl).
+export SYNTH_CANONICALIZE_TCL = $(ITA_ROOT)/syn/keep_units.tcl
 # The flow already reads with --ignore-assertions (concurrent assertions are for simulation).
 export ADDER_MAP_FILE :=
 

@@ -1,11 +1,14 @@
 // ita_ram_rf_asap7: one-read one-write RAM of W x D built from tiles of the ASAP7
-// fakeregfile macros (separate read and write clocks, write mask held all ones). Used by
-// ita_ram_1r1w (both clocks the same) and ita_ram_2c under ITA_ASAP7 for arrays above
-// 4,096 bits (synthesis only).
+// fakeregfile macros (separate read and write clocks, write mask). Used by ita_ram_1r1w (both
+// clocks the same), ita_ram_2c and ita_ram_1p under ITA_ASAP7 where the RAM map
+// (ita_ram_map_pkg) puts the array into register files (synthesis only).
 //
-// Function: NW x ND tiles of one shape (32x46, 64x64 or 128x64 words x bits) chosen from W
-// and D; the upper write address bits select the written tile, the upper read address bits
-// the read tile, whose data is selected by a tile index registered in the read clock.
+// Function: K = 2**PL words share one packed row of K * W bits (PL from the RAM map; K = 1
+// for wide arrays); the packed array of D / K rows is cut into NW x ND tiles of the shape
+// the RAM map picks. A write goes to one tile row with the write mask of its word; the upper
+// write address bits select the written tile. A read reads one packed row of the tile that
+// the upper read address bits select; the tile and the word in the row are selected after
+// the macros by indexes registered in the read clock.
 // Latency: one read-clock cycle, as the wrappers.
 // Handshakes: none.
 module ita_ram_rf_asap7 #(
@@ -23,25 +26,52 @@ module ita_ram_rf_asap7 #(
     output logic [ W-1:0] o_rdata
 );
 
-  // Macro shapes: 0 = 32x46, 1 = 64x64, 2 = 128x64.
-  localparam int unsigned SHAPE = (W <= 46 && D <= 32) ? 0 : (D <= 64) ? 1 : 2;
-  localparam int unsigned MW = (SHAPE == 0) ? 46 : 64;
-  localparam int unsigned MD = (SHAPE == 0) ? 32 : (SHAPE == 1) ? 64 : 128;
+  import ita_ram_map_pkg::*;
+
+  // Packing: K words of W bits per row, PD rows.
+  localparam int unsigned PL = rf_pack_log(W, D);
+  localparam int unsigned K = 1 << PL;
+  localparam int unsigned PW = K * W;
+  localparam int unsigned PD = (D + K - 1) / K;
+  localparam int unsigned KW = (PL > 0) ? PL : 1;
+  // Tiles: shape 0 = 32x46, 1 = 64x64, 2 = 128x64 (words x bits).
+  localparam int unsigned SHAPE = rf_shape(PW, PD);
+  localparam int unsigned MW = rf_w(SHAPE);
+  localparam int unsigned MD = rf_d(SHAPE);
   localparam int unsigned MAW = $clog2(MD);
-  localparam int unsigned NW = (W + MW - 1) / MW;
-  localparam int unsigned ND = (D + MD - 1) / MD;
+  localparam int unsigned NW = (PW + MW - 1) / MW;
+  localparam int unsigned ND = (PD + MD - 1) / MD;
   localparam int unsigned TW = (ND > 1) ? $clog2(ND) : 1;
 
+  logic [AW-1:0] wrow;
+  logic [AW-1:0] rrow;
   logic [NW*MW-1:0] wdata_pad;
+  logic [NW*MW-1:0] wmask_pad;
   logic [TW-1:0] wtile;
   logic [TW-1:0] rtile;
   logic [TW-1:0] rd_tile_r;
+  logic [KW-1:0] wsub;
+  logic [KW-1:0] rsub;
+  logic [KW-1:0] rd_sub_r;
   logic [ND-1:0][NW*MW-1:0] tile_rdata;
+  logic [NW*MW-1:0] row_rdata;
 
-  assign wdata_pad = (NW * MW)'(i_wdata);
+  assign wrow = i_waddr >> PL;
+  assign rrow = i_raddr >> PL;
+  if (PL > 0) begin : g_pack
+    assign wsub = i_waddr[PL-1:0];
+    assign rsub = i_raddr[PL-1:0];
+  end else begin : g_nopack
+    assign wsub = '0;
+    assign rsub = '0;
+  end
+  // The word is written at its place in the row; the write mask leaves the others.
+  assign wdata_pad = (NW * MW)'({K{i_wdata}});
+  assign wmask_pad = (NW * MW)'({W{1'b1}}) << (wsub * W);
+
   if (ND > 1) begin : g_sel
-    assign wtile = TW'(i_waddr >> MAW);
-    assign rtile = TW'(i_raddr >> MAW);
+    assign wtile = TW'(wrow >> MAW);
+    assign rtile = TW'(rrow >> MAW);
   end else begin : g_nosel
     assign wtile = '0;
     assign rtile = '0;
@@ -50,6 +80,7 @@ module ita_ram_rf_asap7 #(
   always_ff @(posedge i_rclk) begin
     if (i_re) begin
       rd_tile_r <= rtile;
+      rd_sub_r  <= rsub;
     end
   end
 
@@ -63,42 +94,43 @@ module ita_ram_rf_asap7 #(
         fakeregfile_32x46 u_macro (
             .wclk     (i_wclk),
             .wen_in   (wen),
-            .waddr_in (MAW'(i_waddr)),
+            .waddr_in (MAW'(wrow)),
             .wdata_in (wdata_pad[w*MW+:MW]),
-            .wmask_in ({MW{1'b1}}),
+            .wmask_in (wmask_pad[w*MW+:MW]),
             .rclk     (i_rclk),
             .ren_in   (ren),
-            .raddr_in (MAW'(i_raddr)),
+            .raddr_in (MAW'(rrow)),
             .rdata_out(tile_rdata[d][w*MW+:MW])
         );
       end else if (SHAPE == 1) begin : g_m
         fakeregfile_64x64 u_macro (
             .wclk     (i_wclk),
             .wen_in   (wen),
-            .waddr_in (MAW'(i_waddr)),
+            .waddr_in (MAW'(wrow)),
             .wdata_in (wdata_pad[w*MW+:MW]),
-            .wmask_in ({MW{1'b1}}),
+            .wmask_in (wmask_pad[w*MW+:MW]),
             .rclk     (i_rclk),
             .ren_in   (ren),
-            .raddr_in (MAW'(i_raddr)),
+            .raddr_in (MAW'(rrow)),
             .rdata_out(tile_rdata[d][w*MW+:MW])
         );
       end else begin : g_m
         fakeregfile_128x64 u_macro (
             .wclk     (i_wclk),
             .wen_in   (wen),
-            .waddr_in (MAW'(i_waddr)),
+            .waddr_in (MAW'(wrow)),
             .wdata_in (wdata_pad[w*MW+:MW]),
-            .wmask_in ({MW{1'b1}}),
+            .wmask_in (wmask_pad[w*MW+:MW]),
             .rclk     (i_rclk),
             .ren_in   (ren),
-            .raddr_in (MAW'(i_raddr)),
+            .raddr_in (MAW'(rrow)),
             .rdata_out(tile_rdata[d][w*MW+:MW])
         );
       end
     end
   end
 
-  assign o_rdata = W'(tile_rdata[rd_tile_r]);
+  assign row_rdata = tile_rdata[rd_tile_r];
+  assign o_rdata   = row_rdata[rd_sub_r*W+:W];
 
 endmodule : ita_ram_rf_asap7

@@ -1,11 +1,19 @@
-# OpenROAD flow settings for one Itasca-ESW unit alone, Edge-switch configuration
-# (make synth-unit UNIT=<unit>, unit one of prs em rsv qm sch ing bm ped). One config for
-# every unit: the top is the unit's wrapper syn/unit/ita_unit_<unit>.sv, which instantiates
-# the unit with CFG = CFG_EDGE; the constraints are syn/unit/ita_unit.sdc. Settings otherwise
-# as syn/edge/config.mk.
-ITA_UNITS = prs em rsv qm sch ing bm ped
+# OpenROAD flow settings for one Itasca-ESW unit alone: the Edge-switch configuration for
+# make synth-unit UNIT=<unit>, Lab-min (ITA_CFG = lab) for the unit-by-unit layout of make
+# pnr; unit one of prs em rsv qm sch ing bm ped. One config for every unit and both uses:
+# the top is the unit's wrapper syn/unit/ita_unit_<unit>.sv, which instantiates the unit with
+# CFG = CFG_EDGE, or CFG_LAB when its parameter LAB is set; the constraints are
+# syn/unit/ita_unit.sdc. Settings otherwise as syn/edge/config.mk.
+ITA_UNITS = prs em lpm rsv qm sch ing bm ped
 ifeq ($(filter $(UNIT),$(ITA_UNITS)),)
 $(error UNIT must be one of: $(ITA_UNITS))
+endif
+ITA_CFG ?= edge
+ifeq ($(filter $(ITA_CFG),edge lab),)
+$(error ITA_CFG must be edge or lab)
+endif
+ifeq ($(ITA_CFG),lab)
+export VERILOG_TOP_PARAMS = LAB 1
 endif
 
 export PLATFORM = asap7
@@ -14,7 +22,8 @@ export DESIGN_NICKNAME = ita_unit_$(UNIT)
 export ITA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export VERILOG_FILES = $(shell $(ITA_ROOT)/syn/flist.sh $(ITA_ROOT)/rtl/ita_esw.f) \
-  $(ITA_ROOT)/syn/ram/ita_ram_1p_asap7.sv $(ITA_ROOT)/syn/ram/ita_ram_rf_asap7.sv \
+  $(ITA_ROOT)/syn/ram/ita_ram_map_pkg.sv $(ITA_ROOT)/syn/ram/ita_ram_1p_asap7.sv \
+  $(ITA_ROOT)/syn/ram/ita_ram_rf_asap7.sv \
   $(ITA_ROOT)/syn/unit/ita_unit_$(UNIT).sv
 export VERILOG_DEFINES = -DITA_ASAP7 -DSYNTHESIS
 export SDC_FILE = $(ITA_ROOT)/syn/unit/ita_unit.sdc
@@ -40,3 +49,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# A unit with many ports for its cells gets a die sized for its pins instead
+# (syn/unit/floorplan_pins.tcl lowers the utilization before the floorplan is made).
+export PRE_FLOORPLAN_TCL = $(ITA_ROOT)/syn/unit/floorplan_pins.tcl

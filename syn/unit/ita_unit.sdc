@@ -1,8 +1,8 @@
 # Timing constraints of one Itasca-ESW unit alone, Edge-switch configuration, for the ASAP7
 # flow (make synth-unit UNIT=<unit>); time unit ps. The same conventions as the whole-design
 # constraints: core clock 625 MHz, MAC port clocks 390.625 MHz, control clock 200 MHz, the
-# domains asynchronous to each other (every crossing is a common cell), so the clock groups
-# are exclusive.
+# domains asynchronous to each other, every crossing a common cell and constrained as one
+# (clock-domain crossings, below; the same rules as the whole-design constraints).
 #
 # Port delays: every data port of the unit, that is every input other than a clock (resets
 # included, as in the whole-design constraints) and every output, has an input or output
@@ -22,25 +22,130 @@ if {[llength $core_clk_port] != 1} {
   error "ita_unit.sdc: expected one core clock port, i_clk or i_core_clk"
 }
 create_clock -name core_clk -period $clk_period $core_clk_port
-set groups [list [get_clocks core_clk]]
 if {[llength [get_ports -quiet i_ctrl_clk]] > 0} {
   create_clock -name ctrl_clk -period $ctrl_period [get_ports i_ctrl_clk]
-  lappend groups [get_clocks ctrl_clk]
 }
 foreach dir {rx tx} {
   foreach port [get_ports -quiet "i_${dir}_clk*"] {
     set name [get_full_name $port]
     regexp {\[([0-9]+)\]$} $name -> p
     create_clock -name ${dir}_clk_$p -period $port_period $port
-    lappend groups [get_clocks ${dir}_clk_$p]
   }
 }
-if {[llength $groups] > 1} {
-  set group_args {}
-  foreach g $groups {
-    lappend group_args -group $g
+
+# -----------------------------------------------------------------------------------------
+# Clock-domain crossings. The domains are asynchronous to each other and every crossing is a
+# common cell (gray-pointer FIFO, handshake synchronizer, two-flop synchronizer), so instead
+# of cutting every path between the clocks with clock groups, the crossings get what a
+# production design gives them, each found by the register names of its common cell:
+# - the first flop of every two-flop synchronizer (ita_sync_2ff register meta_r, in the
+#   instances named *_sync and *_lvl): the gray-coded FIFO pointers, the handshake request
+#   and acknowledge toggles and the synchronized levels. Maximum delay, data path only (clock
+#   latency ignored, no hold check), of the shortest clock period of the design, so that the
+#   bits of a gray pointer arrive within one cycle of either clock of each other;
+# - the handshake data (ita_cdc_handshake register src_data_r to the destination register
+#   it feeds), stable from capture until acknowledge: the same bound;
+# - the storage of a gray-pointer FIFO built in flops (ita_async_fifo: the flop array mem_r of
+#   its ita_ram_2c to the read register it feeds), read only after the write pointer crossed:
+#   the same bound. The destination registers are found as the registers that the source
+#   registers feed (synthesis may name them after the nets they drive), the source
+#   registers' own enable feedback left out;
+# - the asynchronous reset pins of the reset synchronizers (ita_reset_sync register sync_r):
+#   false path, as the reset asserts asynchronously by design and its release is retimed by
+#   the synchronizer's two flops.
+# Any other path between two clocks is timed as a synchronous path: an unsynchronized
+# crossing then shows as a failing path instead of being hidden by a clock group.
+set cdc_max [expr {min($clk_period, $port_period, $ctrl_period)}]
+proc ita_cells {pats} {
+  set cells {}
+  foreach p $pats {
+    set cells [concat $cells [get_cells -hierarchical -quiet $p]]
   }
-  set_clock_groups -asynchronous {*}$group_args
+  return $cells
+}
+set cdc_sync [ita_cells {*_sync.meta_r* *_lvl.meta_r*}]
+if {[llength [all_clocks]] > 1 && [llength $cdc_sync] == 0} {
+  error "SDC: more than one clock but no synchronizer (ita_sync_2ff meta_r) found"
+}
+if {[llength $cdc_sync] > 0} {
+  set_max_delay $cdc_max -ignore_clock_latency -to $cdc_sync
+  set_false_path -hold -to $cdc_sync
+}
+# Registers fed by the registers in cells through logic (a walk of the netlist forward from
+# their outputs, at most 16 cells deep), the registers in cells left out.
+proc ita_fed_regs {cells} {
+  set regs [dict create]
+  foreach r [all_registers -cells] {
+    dict set regs [get_full_name $r] 1
+  }
+  set seen [dict create]
+  foreach c $cells {
+    dict set seen [get_full_name $c] 1
+  }
+  set out {}
+  set front [get_pins -quiet -of_objects $cells -filter "direction==output"]
+  for {set d 0} {$d < 16 && [llength $front] > 0} {incr d} {
+    set next {}
+    foreach net [get_nets -quiet -of_objects $front] {
+      foreach ld [get_pins -quiet -of_objects $net -filter "direction==input"] {
+        set inst [get_cells -quiet -of_objects $ld]
+        if {[llength $inst] != 1} {
+          continue
+        }
+        set n [get_full_name $inst]
+        if {[dict exists $seen $n]} {
+          continue
+        }
+        dict set seen $n 1
+        if {[dict exists $regs $n]} {
+          lappend out $inst
+        } else {
+          set next [concat $next [get_pins -quiet -of_objects $inst -filter "direction==output"]]
+        }
+      }
+    }
+    set front $next
+  }
+  return $out
+}
+set hs_from [ita_cells {*.src_data_r*}]
+if {[llength $hs_from] > 0} {
+  set hs_to [ita_fed_regs $hs_from]
+  set_max_delay $cdc_max -ignore_clock_latency -from $hs_from -to $hs_to
+  set_false_path -hold -from $hs_from -to $hs_to
+}
+# FIFO storage in flops: the flop array of the RAM of each gray-pointer FIFO, the FIFO found
+# by its read pointer register rptr_gray_r.
+set fifo_pfx {}
+foreach c [ita_cells {*.rptr_gray_r*}] {
+  lappend fifo_pfx [regsub {rptr_gray_r.*$} [get_full_name $c] {}]
+}
+set fifo_pfx [lsort -unique $fifo_pfx]
+set fifo_mem {}
+foreach c [ita_cells {*.u_ram.g_flops.mem_r*}] {
+  set n [get_full_name $c]
+  foreach p $fifo_pfx {
+    if {[string first "${p}u_ram.g_flops.mem_r" $n] == 0} {
+      lappend fifo_mem $c
+      break
+    }
+  }
+}
+if {[llength $fifo_mem] > 0} {
+  set fifo_rd [ita_fed_regs $fifo_mem]
+  set_max_delay $cdc_max -ignore_clock_latency -from $fifo_mem -to $fifo_rd
+  set_false_path -hold -from $fifo_mem -to $fifo_rd
+}
+set rst_pins {}
+foreach c [ita_cells {*rst*.sync_r*}] {
+  foreach p [get_pins -quiet -of_objects $c] {
+    if {[get_property $p lib_pin_name] in {RESET SET RESETN SETN}} {
+      lappend rst_pins $p
+    }
+  }
+}
+if {[llength $rst_pins] > 0} {
+  set_false_path -to $rst_pins
 }
 
 # The domain of a data port, from its name and bit index: MAC stream bits belong to the

@@ -1,5 +1,5 @@
 // ita_unit_em: synthesis and timing top of the exact-match engine alone, in the Edge-switch
-// configuration (make synth-unit UNIT=em).
+// configuration (make synth-unit UNIT=em) or in Lab-min (make pnr).
 //
 // Function: instantiates ita_em with CFG = CFG_EDGE; every port of the unit, the maintenance
 // ports included, is a port of this module, unchanged, so that the unit SDC puts its input
@@ -10,7 +10,9 @@ module ita_unit_em
   import ita_pkg::*;
   import ita_em_pkg::*;
 #(
-    localparam cfg_t CFG = CFG_EDGE
+    // LAB = 1: CFG = CFG_LAB instead (make pnr); set by the flow settings
+    parameter  bit   LAB = 1'b0,
+    localparam cfg_t CFG = LAB ? CFG_LAB : CFG_EDGE
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,

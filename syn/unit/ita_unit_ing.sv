@@ -1,5 +1,5 @@
 // ita_unit_ing: synthesis and timing top of the ingress aggregator alone, in the Edge-switch
-// configuration (make synth-unit UNIT=ing).
+// configuration (make synth-unit UNIT=ing) or in Lab-min (make pnr).
 //
 // Function: instantiates ita_ing with CFG = CFG_EDGE; every port of the unit is a port of
 // this module, unchanged, so that the unit SDC puts its input and output delays on the
@@ -9,7 +9,9 @@ module ita_unit_ing
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 #(
-    localparam cfg_t CFG = CFG_EDGE
+    // LAB = 1: CFG = CFG_LAB instead (make pnr); set by the flow settings
+    parameter  bit   LAB = 1'b0,
+    localparam cfg_t CFG = LAB ? CFG_LAB : CFG_EDGE
 ) (
     // Core clock domain
     input  logic                             i_core_clk,

@@ -1,5 +1,5 @@
 // ita_unit_ped: synthesis and timing top of the dispatcher alone, in the Edge-switch
-// configuration (make synth-unit UNIT=ped).
+// configuration (make synth-unit UNIT=ped) or in Lab-min (make pnr).
 //
 // Function: instantiates ita_ped with CFG = CFG_EDGE and BM_RD_LAT = ita_bm_pkg::BM_RD_LAT,
 // as the top does; every port of the unit is a port of this module, unchanged, so that the
@@ -10,7 +10,9 @@ module ita_unit_ped
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 #(
-    localparam cfg_t        CFG = CFG_EDGE,
+    // LAB = 1: CFG = CFG_LAB instead (make pnr); set by the flow settings
+    parameter  bit          LAB = 1'b0,
+    localparam cfg_t        CFG = LAB ? CFG_LAB : CFG_EDGE,
     localparam int unsigned NP  = all_ports(CFG),
     localparam int unsigned NM  = CFG.NPORTS
 ) (

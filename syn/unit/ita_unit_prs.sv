@@ -1,5 +1,5 @@
 // ita_unit_prs: synthesis and timing top of the header parser alone, in the Edge-switch
-// configuration (make synth-unit UNIT=prs).
+// configuration (make synth-unit UNIT=prs) or in Lab-min (make pnr).
 //
 // Function: instantiates ita_prs with CFG = CFG_EDGE and its shipped stage-boundary register
 // mask; every port of the unit is a port of this module, unchanged, so that the unit SDC
@@ -9,7 +9,9 @@ module ita_unit_prs
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 #(
-    localparam cfg_t CFG = CFG_EDGE
+    // LAB = 1: CFG = CFG_LAB instead (make pnr); set by the flow settings
+    parameter  bit   LAB = 1'b0,
+    localparam cfg_t CFG = LAB ? CFG_LAB : CFG_EDGE
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,

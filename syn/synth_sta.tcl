@@ -1,0 +1,164 @@
+# Setup timing of a whole-design synthesized netlist at the slow corner (make synth), read
+# by OpenSTA with the hierarchy that synthesis kept (one module per unit, keep_units.tcl).
+# Environment: ITA_LIBS (slow-corner libraries, macros included), ITA_NETLIST, ITA_TOP,
+# ITA_SDC, ITA_OUT (report folder), ITA_NPATHS (endpoints searched for unit crossings).
+#
+# Before placement the netlist has no wire delay and no buffering: a net with many loads
+# (a reset tree, a RAM address to many macro tiles) has the slew of one gate driving every
+# pin. The reset trees are left out of this report: paths that start at a reset input or
+# at a register whose name holds "rst" (the reset synchronizers and the reset registers of
+# the units) are not timed here; they are timed after buffering in the layout flow. Every
+# path line gives the largest fanout on its path so that an unbuffered net can be told.
+#
+# Reports: timing.rpt (WNS, TNS, worst slack, the worst paths of each clock), cross.rpt
+# (paths whose logic lies in more than one unit, the named crossings), summary.txt.
+foreach v {ITA_LIBS ITA_NETLIST ITA_TOP ITA_SDC ITA_OUT ITA_NPATHS} {
+  if {![info exists ::env($v)]} {
+    error "synth_sta: $v not set"
+  }
+}
+foreach lib $::env(ITA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(ITA_NETLIST)
+link_design $::env(ITA_TOP)
+read_sdc $::env(ITA_SDC)
+
+# Reset trees out of this report (see the header).
+set rst_from {}
+foreach reg [all_registers -cells] {
+  if {[string match -nocase *rst* [get_full_name $reg]]} {
+    lappend rst_from $reg
+  }
+}
+set rst_ports [get_ports -quiet *rst_n*]
+if {[llength $rst_from] > 0} {
+  set_false_path -from $rst_from
+}
+if {[llength $rst_ports] > 0} {
+  set_false_path -from $rst_ports
+}
+
+# Unit of an instance name: the unit instance below the switch top (u_esw/u_<unit>/..., or
+# u_esw.u_<unit>/... where synthesis flattened the switch top into the wrapper), else "top".
+proc ita_unit_of {name} {
+  if {[regexp {^u_esw[./]u_([a-z]+)/} $name -> u]} {
+    return $u
+  }
+  return top
+}
+
+proc ita_max_fanout {path} {
+  set fo 0
+  foreach pin [$path pins] {
+    if {[get_property $pin direction] == "output"} {
+      set net [get_nets -quiet -of_objects $pin]
+      if {[llength $net] == 1} {
+        set n [llength [get_pins -quiet -of_objects $net -filter "direction==input"]]
+        if {$n > $fo} {
+          set fo $n
+        }
+      }
+    }
+  }
+  return $fo
+}
+
+set out $::env(ITA_OUT)
+file mkdir $out
+set fh [open $out/timing.rpt w]
+puts $fh "Setup timing at the slow corner after synthesis, no wire delay, no buffering."
+puts $fh "Reset-tree paths not timed here: [llength $rst_from] registers,\
+  [llength $rst_ports] ports."
+close $fh
+report_tns -digits 1 >> $out/timing.rpt
+report_wns -digits 1 >> $out/timing.rpt
+report_worst_slack -max -digits 1 >> $out/timing.rpt
+report_checks -path_delay max -group_path_count 3 -format full -fields {fanout} -digits 1 \
+  >> $out/timing.rpt
+
+# Crossings: the worst path to each of the worst ITA_NPATHS endpoints, and those whose
+# combinational cells lie in two or more units (the top's own logic counted as "top").
+set reg_names [dict create]
+foreach r [all_registers -cells] {
+  dict set reg_names [get_full_name $r] 1
+}
+set ends [find_timing_paths -path_delay max -group_path_count $::env(ITA_NPATHS) \
+  -endpoint_path_count 1 -unique_paths_to_endpoint]
+set fh [open $out/cross.rpt w]
+puts $fh "Paths with logic in more than one unit, of the worst path to each of the worst\
+  [llength $ends] endpoints (slow corner, ps). Columns: slack, unit chain of the\
+  combinational cells, cells on the path, largest fanout, startpoint, endpoint."
+set ncross 0
+set chains [dict create]
+foreach pe $ends {
+  set path [$pe path]
+  set pins [lreverse [$path pins]]
+  # Pins in path order: the clock source, the launch register's clock and output pins, then
+  # an input and an output pin per cell; or an input port, then the cells. The cells after
+  # the launch point count; a cell's unit is that of its output pin.
+  set first 0
+  if {[llength $pins] > 1 && [dict exists $reg_names \
+      [get_full_name [get_cells -quiet -of_objects [lindex $pins 1]]]]} {
+    # A register launches the path: its output pin is the launch point.
+    for {set i 1} {$i < [llength $pins]} {incr i} {
+      if {[get_property [lindex $pins $i] direction] == "output"} {
+        set first $i
+        break
+      }
+    }
+  }
+  set start [get_full_name [lindex $pins $first]]
+  set end [get_full_name [lindex $pins end]]
+  set chain {}
+  set ncell 0
+  for {set i [expr {$first + 1}]} {$i < [llength $pins] - 1} {incr i} {
+    set pin [lindex $pins $i]
+    if {[get_property $pin direction] == "output"} {
+      incr ncell
+      set u [ita_unit_of [get_full_name $pin]]
+      if {[lindex $chain end] != $u} {
+        lappend chain $u
+      }
+    }
+  }
+  if {[llength [lsort -unique $chain]] >= 2} {
+    incr ncross
+    set slack [format %.1f [expr {[$pe slack] * 1e12}]]
+    set key [join $chain >]
+    if {![dict exists $chains $key] || $slack < [lindex [dict get $chains $key] 0]} {
+      dict set chains $key [list $slack $start $end]
+    }
+    puts $fh [format "%9s %-20s %3d %5d %s -> %s" $slack $key $ncell [ita_max_fanout $path] \
+      $start $end]
+  }
+}
+puts $fh "\nWorst slack per unit chain:"
+dict for {key v} $chains {
+  puts $fh [format "%9s %-20s %s -> %s" [lindex $v 0] $key [lindex $v 1] [lindex $v 2]]
+}
+close $fh
+
+# The named crossings: the parser's ready into the aggregator.
+set fh [open $out/cross.rpt a]
+puts $fh "\nNamed crossings:"
+close $fh
+foreach {name pin} {"parser ready into the aggregator" u_prs/o_rdy} {
+  set p [concat [get_pins -quiet u_esw/$pin] [get_pins -quiet u_esw.$pin]]
+  if {[llength $p] != 1} {
+    error "synth_sta: pin $pin of the switch top not found"
+  }
+  set fh [open $out/cross.rpt a]
+  puts $fh "\n$name ($pin):"
+  close $fh
+  report_checks -path_delay max -through $p -format full -fields {fanout} -digits 1 \
+    >> $out/cross.rpt
+}
+
+set ws [worst_slack -max]
+set fh [open $out/summary.txt w]
+puts $fh [format "worst_slack_ps %.1f" $ws]
+puts $fh [format "tns_ps %.1f" [total_negative_slack -max]]
+puts $fh "endpoints_searched [llength $ends]"
+puts $fh "cross_unit_paths $ncross"
+close $fh
