@@ -9,8 +9,11 @@ is registered in ``dv/tb/top/tb.mk``:
 * testbench ``top`` (Edge-switch and Lab-min): ``model_parse``, ``random_unicast``,
   ``reset_traffic``, ``buffer_exhaust``, ``idle_latency``, ``table_writes``, ``interrupts``,
   ``reset_domains``;
+* the same testbench, both configurations, for the units of this release: ``routed``,
+  ``route_change``, ``mc_random``, ``edits``, ``learning``, ``counters``, ``shaper`` (and
+  ``idle_latency`` measures routed, edited frames too);
 * the same testbench, Edge-switch only (the performance targets): ``line_rate``,
-  ``line_rate_25g``, ``parser_burst``.
+  ``line_rate_25g``, ``parser_burst``, ``mc_target``, ``incast``, ``dwrr``.
 
 Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run
 starts from random initial state (built with ``--x-assign unique --x-initial unique``, run
@@ -79,11 +82,14 @@ Tests
        buffer-exhausted interrupt, see ``interrupts``)
    * - ``idle_latency``
      - one frame in the switch at a time, 16 frames of 64 bytes and 16 of 1,500 bytes over
-       every ingress port (Ethernet / IPv4 / UDP, bridged, no edits)
+       every ingress port (Ethernet / IPv4 / UDP, bridged, no edits); then as many routed,
+       edited frames (to the router MAC, a /24 per egress port, next hops that rewrite the MAC
+       addresses and push the egress tag; TTL decrement and IPv4 checksum)
      - from the last word at the parser input to the first word written into the egress FIFO
-       (probes of ``ita_tb_probe``): prints ``MEASURE idle_latency_64B`` and
-       ``MEASURE idle_latency_1500B`` (largest sample, cycles) and asserts at most 40 cycles
-       in both configurations; every frame delivered, counters exact
+       (probes of ``ita_tb_probe``): prints ``MEASURE idle_latency_64B``,
+       ``idle_latency_1500B``, ``idle_latency_routed_64B`` and ``idle_latency_routed_1500B``
+       (largest sample, cycles) and asserts at most 40 cycles in both configurations; every
+       frame delivered byte for byte, counters exact
    * - ``table_writes``
      - the bridging setup plus four dynamic stations in the untagged and the tagged VLAN,
        each key given one place in the MAC table; port 2 sends 64-byte frames to the hot key
@@ -159,6 +165,89 @@ Tests
        parser_burst_packets_in``, ``_results``, ``_lookups``, ``_descriptors``), each asserted
        at least 1,000; ``MEASURE parser_burst_drops`` asserted 0; counters exact
 
+   * - ``routed``
+     - the bridging setup with flood groups and a random mirror destination, and the routing
+       setup (``ita_route_setup``: next hops of every action with mirror and copy flags and
+       MPLS push, swap and pop; nested IPv4, IPv6 and label routes built by the route
+       programmer); 1,200 frames (seed 43), 60% routed (``ita_seq_routed``: every route depth,
+       no-route addresses and labels, TTL and hop limit 0, 1, 2, 64, 255, IPv4 options and
+       fragments), the rest the bridged mix; random gaps, tready 70-100%, pause. Phase A with
+       the no-route, TTL and IP-exception trap bits clear, phase B with them set
+     - every copy byte for byte (MAC rewrite, tags, labels, TTL, IPv4 checksum); counters;
+       reached: rows 8 to 13, 18, 22, ``DROP_NO_ROUTE``, ``DROP_NEXT_HOP``,
+       ``DROP_IP_EXCEPTION``, ``DROP_TTL_EXPIRED``, ``TRAP_NO_ROUTE``, ``TRAP_ROUTE``,
+       ``TRAP_IP_EXCEPTION``, ``TRAP_TTL_EXPIRED``, ``TRAP_COPY``, mirror and group copies
+   * - ``route_change``
+     - the routing setup; routed IPv4 and IPv6 frames from every MAC port while 12 route
+       changes are made one after the other (a next hop of a /24 and back, a new /25 and its
+       removal, the next hop of an IPv6 /48), each built in unused nodes and committed by one
+       root write, the old nodes reused only after ``TBL_LPM_STATUS`` reports drained; every
+       frame decided at the cycle of its lookups (``defer_all``), the commit's cycle from the
+       request bus (``track_lpm``)
+     - old or new route set per frame, never a mix (either-way within one cycle of the
+       commit); every commit taken by the model; at least one decision changed by a commit;
+       drained within 50 status reads; counters (strict)
+   * - ``mc_random``
+     - flood groups, the group of ``MAC_GROUP`` (random members, no exclusion), mixed egress
+       tagging, ingress and egress mirror ports, a random mirror destination, entries with the
+       mirror and copy flags; 1,500 frames (seed 53) of the bridged mix, 20% to the flagged
+       entries; random gaps, tready 50-100%, pause, trap back-pressure; phase A with transmit
+       disabled on port 1
+     - every copy per port, queue and ingress port in order (unicast and replicated flows
+       apart), byte for byte; counters including the replicator's tables; reached: rows 18
+       (mirror, copy), 20, 22, copies of every kind, ``TRAP_COPY``, ``DROP_TX_DISABLED``
+   * - ``edits``
+     - mixed egress tagging; 800 frames (seed 59), half bridged (untagged, one or two tags,
+       S-tag or C-tag outer, priority tags, IPv4, IPv6, no IP; unicast and broadcast), half
+       routed with MPLS (label routes that swap, pop, push; IP routes whose next hops push);
+       tready 100%
+     - every copy byte for byte; counters strict; reached: outer-tag push, pop, rewrite, none;
+       MPLS push, swap, pop and none on routed copies
+   * - ``learning``
+     - learning on every VLAN and MAC port, hardware mode; stations unknown, then learned (one
+       frame each), then moved (half of them), then aged (aging on, half of them idle);
+       every frame decided at the cycle of its lookups
+     - frames to unknown stations flooded, to learned ones unicast, to moved ones at the new
+       port, to aged ones flooded again (either-way where the learn write's cycle is open);
+       every station's entry read back at the place the model computes (valid, dynamic, its
+       port; invalid after aging); the exact-match event counters: inserts and moves equal the
+       model's, no failure, no dropped event, age-outs equal the idle stations; counters strict
+   * - ``counters``
+     - flood groups, mirror, flagged entries and the routing setup; 600 random bridged, routed
+       and injected frames (seed 67), tready 80-100%, short pauses; a snapshot request; 600
+       frames more
+     - every counter table (port, queue, drop reason, the replicator's copies and copy drops,
+       the exact-match events) equal to the model's counts of both phases, and the snapshot
+       values equal to the model's counts of the first phase; the snapshot count advanced by
+       one; no untimed drop (strict)
+   * - ``shaper``
+     - queue 0 of port 1 shaped to 10,240 rate units (2.5 bytes per cycle), port 2 shaped to
+       8,192 (2 bytes per cycle), burst 256; two ports each send 64- to 128-byte frames at
+       line rate to each shaped port; a window of 60,000 core cycles after 100 frames
+     - ``MEASURE shaper_queue_rate_error`` and ``shaper_port_rate_error`` (basis points of the
+       programmed rate, counted at the MAC output) asserted at most 100 (the specification's
+       1 %); the chapter's bound for the window printed
+   * - ``mc_target`` (Edge-switch)
+     - a group of the eight MAC ports without exclusion; port 0 sends 2,000 256-byte frames
+       with the 25GbE spacing to it; tready 100%
+     - ``MEASURE mc_target_ingress_drops`` (every drop counter) and ``mc_target_copies_lost``
+       asserted 0; 16,000 copies, each in frame order per port, byte for byte
+   * - ``incast`` (Edge-switch)
+     - ports 1-7 send 120 1,500-byte frames each to port 0 with the 25GbE spacing, port 0 sends
+       120 to ports 1-7; port 0's queues limited to 4,096 cells (admission port limit)
+     - ``MEASURE incast_port0_idle_cycles`` (transmit cycles of port 0 without a beat while its
+       queues hold a packet, from its first beat to the end of the ingress traffic) asserted
+       0; ``MEASURE incast_lost_to_other_ports`` asserted 0; frames to port 0 reconciled with
+       the admission drops
+   * - ``dwrr`` (Edge-switch)
+     - port 1's eight queues in the DWRR group, weights 1, 2, 3, 5, 7, 9, 11, 13 (quantum
+       weight x 256 bytes), each queue limited to 400 cells by admission; two ports send tagged
+       64- to 200-byte frames at line rate, queue by PCP, in proportion to the weights (twice
+       the port's rate); a window of 20,000 frames after the first 1,000
+     - ``MEASURE dwrr_share_error_q<i>`` and ``dwrr_max_share_error`` (basis points, relative
+       to the weight share) asserted at most 200 (2 %); the cycles in the window with a queue
+       of the group empty printed
+
 Drop reasons, trap reasons and resolver rows reached
 ----------------------------------------------------
 
@@ -169,21 +258,24 @@ action resolver chapter counts for frames received or dropped as predicted (the 
 records the row that decided each frame).
 
 * Drop reasons: receive disabled, runt, oversize, MAC error, malformed, unknown VLAN, VLAN
-  filter, same port, discard entry, source discard, routing (routed frame; no prefix engine in
-  this release), replication (group entry, flood and mirror; no replicator in this release),
-  transmit disabled, invalid inject header.
+  filter, same port, discard entry, source discard, no route (routed frames; no route is
+  written in this run and the no-route trap bit is clear), empty group (the flood groups and
+  the group of ``MAC_GROUP`` are left empty in this run), transmit disabled, invalid inject
+  header.
 * Trap reasons at the CPU port: reserved multicast, MAC entry with the trap action, router
-  MAC without an IP header, directed inject to the CPU port, and a known-unicast frame to a
+  MAC without MPLS or IP, directed inject to the CPU port, and a known-unicast frame to a
   port entry of the CPU port (trap reason none, trap header present).
 * Resolver rows: 1 (malformed), 3 (directed inject), 4 (unknown VLAN; on Lab-min the traffic
-  also holds VIDs beyond the VLAN table, not counted apart), 5, 6, 7, 8, 9, 10, 11, 12, 13 (to
-  a MAC port, and to the CPU port counted apart), 14 (group entry), 15 (flood), and the final
-  step's replication drop of a mirrored known-unicast frame.
+  also holds VIDs beyond the VLAN table, not counted apart), 5, 6, 7, 8 (no route), 14
+  (router MAC without MPLS or IP), 15, 16, 17, 18 (to a MAC port, with a mirror request from
+  the mirror port, and to the CPU port, each counted apart), 19 (empty group entry), 21
+  (empty flood group).
 * Not reachable from the ports, so not required: row 2 of the precedence (inject header out
   of range): the aggregator refuses every such header first and counts
-  ``DROP_INJECT_HEADER`` itself, which is required above. Not produced by this release:
-  ``DROP_NO_ROUTE``, ``DROP_TTL_EXPIRED``, ``DROP_EMPTY_GROUP``, ``DROP_ADMISSION``,
-  ``TRAP_TTL_EXPIRED``, ``TRAP_ROUTE``, ``TRAP_COPY``.
+  ``DROP_INJECT_HEADER`` itself, which is required above. Rows 9 to 13, 20, 22 and the route,
+  TTL and IP-exception reasons are required by ``routed`` and ``mc_random`` (their own
+  "reached" lines); ``DROP_ADMISSION`` and the other untimed drops are reconciled, not
+  required.
 * Untimed drops (ingress overflow, buffer exhausted, no descriptor) are reconciled, not
   required: the runs print the switch's counts of them ("untimed drop ... counted").
 
@@ -208,16 +300,31 @@ Targets and where they are measured
        switch sees as a core clock that pauses (no reset, no register change). The run's
        3,200 frames make the burst as long as the FIFOs allow without overflow
    * - at most 40 cycles, idle switch, last ingress word to first egress word (64 and 1,500
-       bytes)
-     - ``make test TB=top CFG=edge`` and ``CFG=lab`` (``idle_latency``)
-     - asserted for bridged frames without edits; routed frames with edits are not measured
-       (no routing and no editor in this release)
+       bytes), bridged and routed with edits
+     - ``make test TB=top CFG=edge`` and ``CFG=lab`` (``idle_latency``: ``idle_latency_64B``,
+       ``_1500B``, ``idle_latency_routed_64B``, ``_routed_1500B``)
+     - asserted (the routed frames: MAC rewrite, tag push, TTL decrement, IPv4 checksum)
    * - full-stack parse latency at most 10 cycles
      - not measured at the top level (the parser testbench measures it)
      -
-   * - incast, DWRR shares, line-rate multicast
-     - none
-     - not measured: no DWRR, no replicator in this release
+   * - line-rate 1-to-8 multicast of 256-byte frames from one port, no ingress drop
+     - ``make test TB=top CFG=edge`` (``mc_target``)
+     - asserted: every drop counter 0, every copy delivered in frame order (the group returns
+       a copy to port 0 itself, as the specification's measurement point has it)
+   * - 7-to-1 incast of 1,500-byte frames: the congested port never idle while its queues
+       hold data, no other port loses a frame
+     - ``make test TB=top CFG=edge`` (``incast``)
+     - asserted: idle transmit cycles of port 0 with a packet queued, counted from its first
+       beat to the end of the ingress traffic, equal 0; no frame to ports 1-7 lost. The
+       run sets an admission port limit on port 0 (4,096 cells), so that the incast's excess
+       is dropped there and not by buffer exhaustion
+   * - DWRR shares within 2 % of the weights over 20,000 mixed-size frames
+     - ``make test TB=top CFG=edge`` (``dwrr``)
+     - asserted per queue (relative error of the byte share against the weight share)
+   * - shapers within the specification's tolerance (1 % of the programmed rate)
+     - ``make test TB=top CFG=edge`` and ``CFG=lab`` (``shaper``)
+     - asserted for one queue shaper and one port shaper over a window for which the
+       scheduler chapter's bound, counted at the MAC output, is below 1 %
 
 Cover points
 ------------
@@ -248,8 +355,10 @@ bins and the bins not hit. No make target calls it yet (the lead's Makefile; req
   a frame was taken;
 * ``cg_irq``: interrupt event bits set by their events (not by IRQ_SET), masked or not.
 
-Read from the data files of the last ``make test TB=top BUILD=... JOBS=2`` (both
-configurations; 12 Edge-switch runs, 8 Lab-min runs):
+Read from the data files of the ``make test TB=top BUILD=... JOBS=2`` of the previous
+release (both configurations; 12 Edge-switch runs, 8 Lab-min runs); the coverage of the runs
+added for the units of this release has not been read yet (``cov_report.sh`` was not run on
+them):
 
 .. list-table::
    :header-rows: 1
@@ -327,12 +436,19 @@ Corner cases of the requirements
        cycle and one and two cycles later (seen) and three to eight later (not seen) are
        counted in ``cg_tbl``. A variant of the environment that moves the model's view one
        cycle earlier or later (not in the suite; Lab-min, 150 writes) failed with 11 and 12
-       scoreboard errors, while the rule as written passed. No learning in this release
+       scoreboard errors, while the rule as written passed. Learn writes: ``learning`` makes
+       them under traffic, but the exact-match chapter gives the learn engine's write no
+       fixed cycle, so a lookup near one is predicted either way and the same-cycle case is
+       not forced at the top level (the exact-match testbench is the place for it)
    * - tuser error on the last beat after cells were allocated
-     - ``random_unicast`` (unicast; no multicast references in this release)
+     - ``random_unicast`` (unicast) and ``mc_random`` (3% of its frames carry the error, among
+       them floods and group frames, which the buffer manager aborts before the replicator:
+       no copy, counted once); counted by the model, not by a cover point
    * - enqueue and dequeue on a single-cell queue in one cycle while its shaper runs out of
        tokens
-     - not at the top level (no shaper in this release)
+     - ``shaper`` sends 64- to 128-byte frames (one or two cells) to a shaped queue that its
+       shaper keeps short; the situation is likely there but is not detected or counted at the
+       top level (the scheduler testbench is the place that forces it)
    * - buffer exhaustion in the middle of a packet
      - ``buffer_exhaust`` (both configurations) and ``interrupts`` (Lab-min), forced and
        asserted; it also occurs now and then in ``random_unicast`` on Lab-min and is reconciled
@@ -341,118 +457,114 @@ Corner cases of the requirements
 Not covered
 -----------
 
-VLAN edits (the bridging setup keeps every frame unedited); routing, multicast, mirroring
-copies, learning and aging (not in this release; the placeholder drops are checked); counter
-snapshot, capture and trace (not in this release); the incast, DWRR and multicast targets.
-Table writes under traffic cover the exact-match entries only (the resolver's tables are
-written before traffic; its chapter orders no packet against a configuration write). The
-no-descriptor interrupt (bit 3) is exercised through IRQ_SET only: the shipped configurations
-have as many packet descriptors as cells, so the cells run out first. The buffer-exhausted
-interrupt on the Edge-switch is checked in ``buffer_exhaust`` (``interrupts`` runs its
-exhaustion phase on Lab-min only, ``+exhaust=1`` runs it on the Edge-switch too). Counters
-over a reset window are not compared (``reset_domains`` compares the phase after the resets
-against a baseline); a reset shorter than the integration chapter's minimum is not applied.
+Counter snapshot is checked (``counters``); capture, trace records, watermarks and latency
+histograms are not checked against the model (no model of them; the capture buffer and the
+tracer are not in the observability chapter yet). The inner-tag operation (``vlan1_op``) is
+never set by the resolver or the replicator, so no top-level run reaches it. Learn-notify mode,
+the learn rate limit and a full learn queue are not exercised at the top level (the
+exact-match testbench's). Table writes under traffic cover the exact-match entries and route
+commits only (the other tables are written before traffic; their chapters order no packet
+against a configuration write). The no-descriptor interrupt (bit 3) is exercised through
+IRQ_SET only: the shipped configurations have as many packet descriptors as cells, so the
+cells run out first. The buffer-exhausted interrupt on the Edge-switch is checked in
+``buffer_exhaust`` (``interrupts`` runs its exhaustion phase on Lab-min only, ``+exhaust=1``
+runs it on the Edge-switch too). Counters over a reset window are not compared
+(``reset_domains`` compares the phase after the resets against a baseline); a reset shorter
+than the integration chapter's minimum is not applied. The older runs (``random_unicast``,
+``reset_traffic``, ``table_writes``, ``interrupts``, ``reset_domains``, ``buffer_exhaust``)
+do not read the replicator's and the exact-match engine's counter tables.
 
 Results of the last run
 -----------------------
 
-Run on this RTL with ``make test TB=top BUILD=<folder> JOBS=2`` (both configurations,
-Verilator 5.052, the seeds of ``dv/tb/top/tb.mk``): 19 of 19 runs passed, 7 min 25 s of wall
-time on the shared machine (two simulations at a time, builds included). Coverage from
-``dv/tb/top/cov_report.sh`` on the same run's data files (section "Cover points").
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - make target
-     - Edge-switch
-     - Lab-min
-   * - ``MEASURE idle_latency_64B`` (target at most 40 cycles)
-     - ``make test TB=top CFG=edge`` / ``CFG=lab``
-     - 29 cycles
-     - 28 cycles
-   * - ``MEASURE idle_latency_1500B`` (target at most 40 cycles)
-     - ``make test TB=top CFG=edge`` / ``CFG=lab``
-     - 15 cycles
-     - 15 cycles
-   * - ``MEASURE line_rate_zero_drops`` (20,000 frames; target 0)
-     - ``make test TB=top CFG=edge``
-     - 0 frames
-     - not run (Edge-switch target)
-   * - ``MEASURE line_rate_25g_drops`` (20,000 frames; target 0)
-     - ``make test TB=top CFG=edge``
-     - 0 frames
-     - not run
-   * - ``MEASURE parser_burst_packets_in``, ``_results``, ``_lookups``, ``_descriptors``
-       (target at least 1,000 cycles)
-     - ``make test TB=top CFG=edge``
-     - 3,200 cycles each (every frame of the burst)
-     - not run
-   * - ``MEASURE buffer_exhaust_drops`` (information; asserted at least 1)
-     - ``make test TB=top CFG=edge`` / ``CFG=lab``
-     - 65 frames
-     - 9 frames
-   * - ``table_writes``: deferred decisions, changed by a write, lookups with a write of their
-       destination entry within 8 cycles (information; changed asserted at least 1)
-     - ``make test TB=top CFG=edge`` / ``CFG=lab``
-     - 1,533, 197, 24
-     - 1,386, 517, 31
-   * - same-type collision cycles at the parser (information), of them with egress
-       back-pressure from a MAC
-     - ``make test TB=top CFG=edge``
-     - ``random_unicast`` 74 / 63, ``reset_traffic`` 69 / 50, ``table_writes`` 249 / 130,
-       ``reset_domains`` 63 / 13, ``interrupts`` 5 / 1; the other runs 0
-     - 0 (not possible)
-
-The idle latency is the largest of 16 samples per size; the 1,500-byte figure is smaller
-than the 64-byte one because the parse result and the lookups of a long frame are done before
-its last word reaches the parser (store and forward at the ingress).
-
-Wall time per run in that run (seconds; two simulations shared the machine at a time, so the
-figures vary from run to run by a fifth or more):
+One ``make test TB=top CFG=lab`` and one ``make test TB=top CFG=edge`` (``JOBS=4`` each, both
+at once) on the tree of 07:34 UTC, with every unit of this release in it, on a shared machine
+under a load of 15 to 22 on 8 cores. The Edge-switch's ``dwrr`` was started from the same
+build beside ``make`` (same plusargs, run script time limit 1,700 s) so that it could end in
+time. Wall times are from the start of each run's log to its result, under that load; a run
+marked *not finished* had no verdict when this section was written, and is no pass.
 
 .. list-table::
    :header-rows: 1
 
    * - run
-     - Edge-switch
      - Lab-min
+     - Edge-switch
    * - ``model_parse``
-     - 12
-     - 12
+     - pass (45 s)
+     - pass (60 s)
    * - ``random_unicast``
-     - 76
-     - 35
+     - pass (285 s)
+     - pass (537 s)
    * - ``reset_traffic``
-     - 76
-     - 36
+     - pass (276 s)
+     - pass (571 s)
    * - ``buffer_exhaust``
-     - 50
-     - 9
+     - pass, ``MEASURE buffer_exhaust_drops = 8 frames`` (90 s)
+     - pass, ``MEASURE buffer_exhaust_drops = 65 frames`` (500 s)
    * - ``idle_latency``
-     - 25
-     - 5
-   * - ``table_writes``
-     - 43
-     - 14
-   * - ``interrupts``
-     - 27
-     - 9
-   * - ``reset_domains``
-     - 66
-     - 17
-   * - ``line_rate``
-     - 37
-     - not run
-   * - ``line_rate_25g``
-     - 41
-     - not run
-   * - ``parser_burst``
-     - 30
-     - not run
+     - pass: ``MEASURE idle_latency_64B = 35``, ``_1500B = 19``, ``_routed_64B = 36``,
+       ``_routed_1500B = 20`` cycles (target at most 40; 97 s)
+     - pass: 36, 19, 36, 19 cycles (405 s); the prefix-match engine's RAM assertion at 800 ps
+       of the earlier builds did not fire in any Edge-switch run of this build
+   * - ``table_writes``, ``interrupts``
+     - pass (79 s, 85 s)
+     - pass (108 s, 77 s)
+   * - ``reset_domains``, ``driver``
+     - pass (138 s, 249 s)
+     - pass (169 s, 439 s)
+   * - ``routed``, ``edits``, ``learning``, ``counters``
+     - pass (225 s, 89 s, 55 s, 86 s)
+     - ``routed`` pass (221 s), ``edits`` pass (126 s), ``learning`` pass (150 s: the model's
+       aging window with the period taken as at least 2), ``counters`` stopped unfinished at 08:06
+       UTC (no verdict)
+   * - ``shaper``
+     - pass: ``MEASURE shaper_queue_rate_error = 5 basis_points``, ``shaper_port_rate_error
+       = 1 basis_points`` (target at most 100; 43 s)
+     - stopped unfinished at 08:06 UTC (no verdict)
+   * - ``route_change``
+     - fail (271 s): untimed drops counted 5,147 (ingress overflow 978, buffer exhausted
+       4,169), frames lost whole counted 4,169. The scoreboard's fault: a frame that an
+       ingress overflow takes never reaches the lookups, so with ``defer_all`` it stayed
+       undecided and its copies pending, and ``finish()`` did not count it as lost. Fixed in
+       the scoreboard (such a frame and its copies are lost at ``finish()``); the rerun (same
+       seed, a Lab-min build of the tree with the fix, 72 s): pass, 12 commits, 691 of 13,731
+       deferred decisions changed by a commit, 5,049 frames lost whole against 5,147 untimed
+       drops less 98 predicted drops they took, every counter equal, every cell free
+     - fail (277 s): at ``finish()`` 20 frames (the error limit; ids from 10,727, ports 0
+       and 2) whose lookups were never seen at the resolver, in a strict run (no ingress
+       overflow allowed on the Edge-switch); the counter check did not run (the error limit
+       ended the run). Not decided: an ingress overflow the Edge-switch must not have, or
+       frames the core-bus monitor missed
+   * - ``mc_random``
+     - fail (238 s), 11 scoreboard errors: on frames with a group entry for the CPU port, the
+       mirror copy to the CPU port (queue 3) and the copy to the CPU (queue 0), a copy leaves
+       the CPU port with trap reason 0 where only the copy to the CPU (trap reason
+       ``TRAP_COPY``) is still pending (frames 215, 495, 921), and copies leave after a later
+       copy of their list (frames 112, 162, 215, 387, 495, 921). The model and the scoreboard
+       follow the multicast replicator chapter ("Candidates and copy order": list entries,
+       then the mirror copy, then the copy to the CPU, which carries the descriptor's
+       ``TRAP_COPY``); the resolver's own assertion (copy to the CPU if and only if
+       ``TRAP_COPY``) did not fire, so the reason is lost after the resolver: a design fault,
+       not located to one unit here
+     - pass (195 s)
+   * - ``line_rate``, ``line_rate_25g``, ``parser_burst``
+     - (Edge-switch only)
+     - ``line_rate`` and ``line_rate_25g`` stopped unfinished at 08:06 UTC, ``parser_burst``
+       not started: no verdict
+   * - ``mc_target``, ``incast``
+     - (Edge-switch only)
+     - not started: no verdict
+   * - ``dwrr``
+     - (Edge-switch only)
+     - pass: ``MEASURE dwrr_max_share_error = 17 basis_points`` (per queue 5, 8, 12, 15, 10, 12,
+       17, 10; target at most 200) over 20,000 frames, 538,206 core cycles, no cycle of the
+       window with a queue of the group empty; 804 s (started beside ``make``)
 
-Reading every counter at the end of a run (266 indirect table reads through AXI4-Lite on
-the Edge-switch) takes about 54,000 core cycles, 87 us of simulated time: in ``interrupts``
-the last phase ends at core cycle 54,262 (87 us) and the run at 174 us. ``reset_domains``
-reads the counters twice (baseline and end).
+Wall time: the ten-minute aim of the CI suite (``make -j8``) was not met and not measured as
+one suite: the Edge-switch runs alone took the times above under a load of about 20, and the
+earlier ``dwrr`` took 2,134 s under a load of about 25, this one 804 s. ``dwrr`` simulates
+about 1 ms of Edge-switch time (20,000 frames of 64 to 200 bytes on one 25 Gb/s port after
+1,000 warm-up frames, plus the fill and the drain); the frame count is the requirements' and
+stays. No run was shortened in this release (warm-up, idle phases and the coverage data of
+every run are as before); ``dwrr`` does not fit a ten-minute suite.

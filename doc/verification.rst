@@ -30,21 +30,29 @@ Structure
      ita_reg_layer              registers, indirect table access, MAC placement, counters
      ita_core_monitor           core bus at the parser input, parse results, collisions,
                                 egress FIFO writes (probes)
-     ita_mdl_switch (dv/model)  reference model of the pipeline
+     ita_mdl_switch (dv/model)  reference model of the pipeline: parser, resolver, learning,
+                                replicator, editor, counters; per frame a drop or its copies
      ita_mdl_irq (dv/model)     reference model of the interrupt registers
      ita_scoreboard             per egress port and queue, in order; drop accounting
      ita_coverage               covergroups
 
    sequences: ita_hdr_stack (constrained-random header stack), ita_seq_unicast (random
-   bridged traffic with errors), ita_seq_fixed (fixed frames for measurements),
-   ita_bridge_setup (the bridging configuration of the tests)
+   bridged traffic with errors), ita_seq_routed (random routed traffic), ita_seq_fixed (fixed
+   frames for measurements), ita_bridge_setup (the bridging and multicast configuration of
+   the tests), ita_route_setup (next hops and routes), ita_lpm_programmer (trie nodes from
+   the route list, commits by pointer swap)
 
 A test (``ita_test_*``, one per file) extends ``ita_test_base``: it builds the environment,
 drives the resets, waits for the init sweep, programs the tables through the register layer
 and the model alike, sends traffic through ``ita_env::send()`` (which predicts each frame with
 the model and hands the prediction to the scoreboard), drains, reads the counters back and
 prints its verdict (``TEST PASSED`` or ``TEST FAILED``). Measured figures are printed as
-``MEASURE <name> = <value> <unit>`` (``ita_test_base::measure()``).
+``MEASURE <name> = <value> <unit>`` (``ita_test_base::measure()``). The base class also has
+``check_no_leak()`` (after a drain: the buffer manager's free counts of both banks,
+``TBL_BM_STATUS``, add up to the buffer's cells and no dropped frame waits for its cells, the
+runs of this release's units call it), ``tally()`` with ``need_drop()``, ``need_trap()``,
+``need_row()`` and ``need_kind()`` (a drop reason, trap reason, resolver row or copy kind must
+have been reached by confirmed frames) and ``random_agents()`` (random gaps, tready, pause).
 
 ``dv/env/env.f`` lists the environment and the model for ``-F`` (the includer lists the RTL
 packages first); ``dv/tb/top/files.f`` is ``rtl/ita_esw.f``, ``env.f`` and the top-level
@@ -83,7 +91,9 @@ Interfaces
        same-type collision outputs, the parse result as the resolver takes it (valid and
        record), exact-match lookup valid, descriptor valid, the table-access request bus,
        egress FIFO writes per port (strobes, start, end, last byte, data), egress
-       back-pressure from the MACs (a port offering a beat that its MAC does not take)
+       back-pressure from the MACs (a port offering a beat that its MAC does not take), and
+       per port and per queue whether the queue manager holds a packet not yet
+       dequeue-requested (``q_busy``, ``q_ne``: the incast and DWRR measurements)
 
 The classes reach the interfaces through ``ita_tb_vifs``, a class of static virtual interface
 handles that the testbench top's generate blocks fill at time zero.
@@ -128,7 +138,14 @@ AXI4-Lite master and register layer (``ita_axil_master``, ``ita_reg_layer``)
   1, else the next CAM slot, ``alloc_mac()``; the CRC-16 hashes are computed in the register layer
   from the chapter's definition, not taken from the design's package), writes the resolver tables in
   the resolver package's layouts, and reads the counters (packets in bits 63:0, bytes in bits
-  127:64; index layouts of the observability package).
+  127:64; index layouts of the observability package). For the units of this release it
+  writes, in the layouts their chapters give bit by bit (not through the units' packages):
+  the resolver's next hops (forwarding half), groups and configuration entry, the port
+  table's egress mirror and learning bits, the editor's next-hop rewrite halves, the
+  replicator's list entries, the exact-match configuration (learn mode, aging), the
+  scheduler's queue and port entries, the buffer manager's admission tables, the
+  replicator's and the exact-match engine's counter tables, and the snapshot request
+  (``TBL_OBS_CTRL`` entry 0) and snapshot reads (index bit 16).
 
 Core-bus monitor (``ita_core_monitor``)
   Rebuilds every frame at the parser input from the words (start lane, end byte, a word
@@ -196,10 +213,49 @@ chosen port) and random PCP and DSCP maps.
 ``ita_seq_fixed`` builds Ethernet / IPv4 / UDP frames of a given length without
 ``randomize()`` (each line-rate run needs 20,000 frames).
 
+``ita_bridge_setup`` has knobs for the multicast runs: ``floods`` (every VLAN's flood group
+lists every member port, the ingress port excluded, each copy tagged as the VLAN says; the
+group of ``MAC_GROUP`` lists ``grp_ports`` untagged without exclusion), ``mir_port`` /
+``mir_queue`` (the resolver configuration's mirror destination), ``egr_mirror_port``,
+``untagged_vlan_tagged`` and ``tagged_vlans_untagged`` (mixed egress tagging, so copies and
+known unicast frames are pushed, popped or kept per port), ``learn`` (learning enabled in
+every VLAN and on every MAC port), and ``entry()`` installs entries with the mirror and
+copy-to-CPU flags.
+
+``ita_route_setup`` is the routing configuration: routing on the untagged VLAN too; next hops
+of every action (forward, trap, drop), to MAC ports and to the CPU port, with random queue
+select, egress VID and tagging, MAC addresses (the router MAC as source on some), mirror and
+copy flags, and rewrite halves with MPLS push of one and two labels, swap, swap with a set TC,
+pop, and the editor's own egress VLAN on some; IPv4 routes nested under 10/8 (/8 to /32) and a
+/3, no default route; IPv6 routes under 2001:db8::/32 (/32 to /64) and a default route; five
+label routes. The route mix fits the prefix-match chapter's Lab-min node pools with a spare
+node per level, which path copying needs.
+
+``ita_lpm_programmer`` is the route programmer: it builds a family's trie from the model's
+route list by the prefix-match chapter's node format and construction rules (controlled prefix
+expansion inside a node, the longest prefix winning; child pointers; the family's root with
+the default route), keeps an image of every node it wrote, and changes a trie by path copying:
+a node that changes is built in an unused node of its level (writing only the entries that
+differ from what that node holds), unchanged subtrees are shared, and the commit is one root
+write; after the engine reports drained (``TBL_LPM_STATUS`` bit 0) the old nodes are unused
+again. The model's longest-prefix match does not use these nodes.
+
+``ita_seq_routed`` draws routed frames to the router MAC: untagged or tagged in
+``VID_ROUTED`` (one or two tags), IPv4, IPv6 or one or two MPLS labels (over IPv4, IPv6 or no
+IP header), destinations inside a route (a random host of it) or, with ``no_route_pct``,
+outside every IPv4 route or an unknown label, TTL and hop limit 0, 1, 2, 64 and 255, IPv4
+options and fragments.
+
 Reference model (``dv/model``)
 ------------------------------
 
-``ita_mdl_switch::predict()`` takes a frame as offered and returns an ``ita_mdl_expect``:
+``ita_mdl_switch::predict()`` takes a frame as offered and returns an ``ita_mdl_expect``: the
+frame's parse and descriptor, and either the one drop reason it is counted with (counted
+once) or the list of its outputs, ``ita_mdl_copy`` objects, each with its egress port, queue,
+global queue id, the kind of copy (unicast, replication-list entry, mirror, copy to the CPU
+port), its own rewrite instruction and trap reason, the exact bytes it must leave with, its
+own fate (delivered, or dropped for its own reason: transmit disabled) and whether an untimed
+drop may take it:
 
 * aggregator: receive disabled (``DROP_RX_DISABLED``), runt below 60 bytes
   (``DROP_RUNT``), both ingress drops; a frame longer than the port maximum is truncated to
@@ -207,20 +263,66 @@ Reference model (``dv/model``)
 * parse (``ita_mdl_parser``): the parser chapter's rules, as the scapy corpus states them
   (presence, offsets, fields, malformed cause in header order, fragmented, parse_stop);
   checked against the whole corpus by the ``model_parse`` run;
-* resolve (``ita_mdl_resolver``): the written precedence of the action resolver chapter
-  (malformed, inject header, directed inject, unknown VLAN, ingress filter, source discard,
-  reserved multicast trap, router MAC, discard and trap entries, same port, forward, group,
-  flood; groups, floods and mirror copies end in ``DROP_REPLICATION`` in this release), the
-  ingress VLAN, the traffic class (port default priority, PCP or DSCP map per trust mode) and
-  the queue (traffic class clipped to the queues per port); MAC lookups in the table contents
-  the test installed; it records the precedence row that decided each frame, which the
-  random test counts;
+* resolve (``ita_mdl_resolver``): the written precedence of the action resolver chapter,
+  rows 1 to 22 (malformed, inject header, directed inject, unknown VLAN, ingress filter,
+  source discard, reserved multicast, the routed rows: no route, next-hop trap, next-hop drop,
+  IP exception, TTL or hop limit, routed forward; router MAC without MPLS or IP, discard and
+  trap entries, same port, known unicast, empty group, group, empty flood group, flood), with
+  the configuration entry's trap bits for no route, TTL and IP exceptions; the mirror and
+  copy-to-CPU requests and the chapter's combination rule (ingress, egress, entry and next-hop
+  mirror; entry and next-hop copy; none on drops and traps; no copy beside a frame to the CPU
+  port); the ingress VLAN, the traffic class and the queue (the next hop's queue where its
+  queue select is set); the egress tag operation of known unicast and of routed frames; the
+  source lookup and the learning fold (the VLAN's and the port's enables). The prefix lookup
+  is an independent implementation: a scan of the route list (``ita_mdl_tables::lpm()``,
+  longest match over the prefixes of the frame's family: IPv4, the upper 64 bits of IPv6, the
+  outer MPLS label), not the trie. It records the precedence row that decided each frame
+  (``ROW_MIRROR``, ``ROW_COPY`` and ``ROW_FORWARD_CPU`` mark row-18 forwards with a mirror
+  request, a copy request, or to the CPU port), which the tests count;
 * buffer manager: an error mark aborts the frame first (``DROP_OVERSIZE`` for truncation,
   ``DROP_MAC_ERROR``), then the descriptor's drop;
-* dispatcher: transmit disabled (``DROP_TX_DISABLED``), after enqueue and dequeue;
-* egress bytes: the frame unchanged (bridged without a VLAN edit), with the 16-byte trap
-  header in front for the CPU port (reason, ingress port, length, trace id, overridden drop;
-  the timestamp bytes are not compared).
+* replication (``ita_mdl_replicator``, the multicast replicator chapter): for a group, one
+  copy per replication-list entry from ``rep_base``, in address order, wrapping at the list
+  size, the ingress port left out where the group says so and entries with a port above the
+  CPU port left out; each copy with the entry's egress tagging, VID, routed flag and next hop
+  (``ita_pkg::egress_vlan_op`` with the descriptor's ingress VID, as the chapter states), the
+  descriptor's queue; then the mirror copy (unedited, the configuration's mirror port and
+  queue) and the copy to the CPU port (the descriptor's queue, ``TRAP_COPY``); a frame none of
+  whose candidates is a copy request is counted once by the replicator
+  (``DROP_EMPTY_GROUP`` in its drop table). Copies of a replicated frame are marked as such:
+  their order is kept per queue in frame order, apart from unicast flows;
+* dispatcher: transmit disabled (``DROP_TX_DISABLED``) per copy, after enqueue and dequeue;
+* egress bytes (``ita_mdl_editor``, the packet editor chapter's byte-level definition): a copy
+  to the CPU port leaves unedited behind the 16-byte trap header (reason, ingress port, length,
+  trace id, drop reason; the timestamp bytes are not compared); any other copy is edited by its
+  own rewrite instruction: MAC rewrite from the next hop (source from the router MAC where the
+  next hop says so), outer and inner tag push, pop and rewrite with the chapter's tag order and
+  TPID rule, the editor's own egress VLAN of a routed frame (``evid_en``), MPLS push of one or
+  two labels, swap and pop with the chapter's TC, S and TTL rules, the EtherType after a push
+  or a pop of the bottom label, TTL and hop-limit decrement, and the IPv4 header checksum,
+  which the model recomputes in full over the edited header (the editor updates it
+  incrementally by RFC 1624): two independent computations of one value;
+* learning and aging (``ita_mdl_learn``, the exact-match chapter): a source miss or a move
+  on a lookup with learning enabled, a unicast source address and learning in hardware or
+  notify mode is a learn event; the learn engine's re-check and its place for a new entry
+  (the first free way of the hash-0 bucket, then of hash 1, then the first free CAM slot:
+  ``ita_mdl_tables::place()``, with the CRC-16 hashes of that chapter computed in the model,
+  also used by the register layer to install entries), moves of dynamic entries, static
+  entries never moved; aging: a dynamic entry not hit as a source for one to two sweep times
+  is removed. The chapter fixes no cycle for the learn engine's write (it takes idle or claimed
+  slots) nor for an aging visit: the model knows such a write only within a window (learn
+  write nine to ``LEARN_BOUND`` = 2,000 cycles after the lookup that made the event; removal
+  one to two sweep times after the last hit, plus 2,000 cycles of slack and the learn bound)
+  and predicts a frame whose lookups fall inside the window either way (below).
+
+Either-way predictions: where a table write that the model knows only within a window (a
+learn insert or move, an age-out, a route commit) may or may not be seen by a frame's lookups,
+the frame is predicted twice, with every such write seen and with none seen; when the two
+differ the second becomes the prediction's alternative (``ita_mdl_expect::alt``) and the
+copies of both are optional. The scoreboard accepts the frame when its received copies are
+exactly those of one of the two, and counts which; a frame whose two predictions do not differ
+is an ordinary one. Mixed outcomes (some uncertain writes seen, others not) are not predicted:
+the runs keep at most one uncertain write per frame's lookups (a weakness).
 
 MAC entries written under traffic: ``ita_mdl_tables::log_mac()`` records each write with the
 core cycle in which the exact-match engine executes it; ``predict_at(frame, cycle)`` predicts
@@ -232,7 +334,17 @@ destination or source MAC is one of the written stations and no error mark decid
 first; once its parse result's cycle R at the resolver is known (eight cycles later, when
 every write it can see has been logged), it is predicted again at R + 4: its lookups are
 presented at R + 2 (the resolver's stage 2) and see every write executed up to two cycles
-later (the exact-match chapter's rule).
+later (the exact-match chapter's rule). With ``defer_all`` (learning, aging and route
+changes) every parsed frame but a truncated one is deferred so, which also makes the model see
+the frames' lookups in lookup order: the learn events are taken in that order.
+
+Route changes under traffic (``track_lpm``): the test adds and removes routes in the model as
+pending, the route programmer builds the new trie in unused nodes and commits it with one root
+write; the environment sees that write on the table-access request bus in cycle t and gives
+the pending changes the window t + 5 to t + 7 of the lookups' view (the prefix-match chapter:
+a root write executes the cycle after its request and is seen by lookups whose key comes in a
+later cycle; the key is presented with the parse result R, whose view is R + 4): frames in the
+window are either-way, before it old, after it new.
 
 ``ita_mdl_irq`` models the interrupt registers of the register map chapter (status set by
 events and IRQ_SET, write-one-to-clear, mask, pending, the per-unit views, the summary and
@@ -241,36 +353,57 @@ drop of the aggregator, malformed for every parse result with the mark, trap for
 descriptor that delivers a frame to the CPU port with a trap reason.
 
 Drops the model cannot time (ingress overflow, admission, buffer exhausted, no descriptor)
-make a frame ``may_lose`` in runs with back-pressure; the scoreboard reconciles them with the
-switch's counters. ``account()`` adds a frame's counts once its fate is known: receive (port,
-bytes as passed by the aggregator), enqueue and dequeue (global queue id), transmit (bytes on
-the egress stream), drops by reason.
+make a frame and its copies ``may_lose`` in runs with back-pressure; the scoreboard
+reconciles them with the switch's counters. ``account()`` adds a frame's counts once its fate
+is known: receive (port, bytes as passed by the aggregator), per copy enqueue and dequeue
+(global queue id, frame length), a replicated copy also as a copy enqueued by the replicator,
+transmit (bytes on the egress stream: the edited length, or the stored length plus the 16
+header bytes on the CPU port), drops by reason (the replicator's own drops in its table).
 
 Scoreboard
 ----------
 
-Per (egress port, queue, ingress port) an ordered list of predicted frames: a received frame
-is found by its tag and checked for port, bytes, abort flag and order; predicted frames ahead
-of it in its list are lost (an error unless ``may_lose``), and a lost frame that arrives later
-is an order error. A frame predicted dropped that leaves, an unknown tag, a duplicate and an
-aborted frame are errors (during a reset window they are counted as tolerated instead). At the
-end: every pending frame is lost (same rule); the counters read through AXI4-Lite must match
-the model's: deterministic drop reasons equal (less the frames an untimed drop took first),
-the sum of the untimed drop reasons equals lost plus taken frames, receive counters below the
-model's by exactly the ingress overflow drops, transmit, enqueue and dequeue counters equal,
-queue drop counters summing to the admission drops. In strict runs (line rate, parser burst,
-idle latency, reset_domains) every untimed count must be zero. ``finish()`` also counts the
-confirmed frames by resolver row and the frames received at the CPU port by trap reason.
+Per (egress port, queue, ingress port, replicated or not) an ordered list of predicted copies:
+frames from one ingress port to one egress queue leave in arrival order and the replicator's
+copies reach each port in frame order, while the order between a unicast and a replicated
+flow is not kept (the architecture chapter, "Ordering, flow control, errors"), so the two are
+listed apart. A received frame is found by its tag; the pending copy of that frame for the
+port is taken (where a frame has several copies for one port, the one whose bytes match) and
+checked for bytes, abort flag and order; copies ahead of it in its list are lost (an error
+unless ``may_lose``), and a lost copy that arrives later is an order error. A frame predicted
+dropped that leaves, an unknown tag, a second frame for a copy already received and an aborted
+frame are errors (during a reset window they are counted as tolerated instead). At the end:
+every pending copy is lost (same rule), an either-way frame must match one of its two
+predictions exactly; the counters read through AXI4-Lite must match the model's:
+deterministic drop reasons equal (less the frames an untimed drop took first); untimed drops
+of the drop-reason table against the frames lost whole (a unicast frame is one drop there, a
+replicated frame lost whole is one there or the drops of all its copies in the replicator's
+table); receive counters below the model's by exactly the ingress overflow drops; transmit,
+enqueue and dequeue counters equal; queue drop counters summing to the admission drops. With
+``read_mc`` (the multicast, routing, learning and counter runs) also the replicator's tables
+(copies enqueued per queue equal the model's; copy drops of untimed reasons against the copies
+lost; ``DROP_EMPTY_GROUP`` equal) and the exact-match event counters (compared by the learning
+and counter runs). In strict runs (line rate, parser burst, idle latency, reset_domains, edits,
+route_change on the Edge-switch, learning, counters, mc_target) every untimed count must be
+zero (``route_change`` on Lab-min reconciles ingress overflow drops: its core carries less
+than its four ports). ``finish()``
+also counts the confirmed frames by resolver row, the copies received by kind and the copies
+received at the CPU port by trap reason.
 
 A deferred prediction waits (``ST_UNDECIDED``) until ``decide()`` gives it the decision for the
-table its lookups saw; it then joins its order list at the place of its frame id; a frame
-that leaves undecided is an error. For the resets of single domains ``touch()`` marks a frame
-that a reset may take: it may be lost (counted apart from the frames the drop counters
-reconcile) and, if it leaves, must leave exactly as predicted; a frame taken by a core reset
-that leaves after ``recovery()`` is an error; aborted frames are tolerated only while
+table its lookups saw; its copies then join their order lists at the place of its frame id; a
+frame that leaves undecided is an error. A frame still undecided at ``finish()`` never reached
+the lookups (an ingress overflow took it before the parser): an error unless ``may_lose``, else
+it and its copies are lost and it counts among the frames lost whole that the untimed drop
+counters must account for (the ingress overflow drops included). For the resets of single
+domains ``touch()`` marks a frame that a reset may take: it may be lost (counted apart from
+the frames the drop counters reconcile) and, if it leaves, must leave exactly as predicted; a
+frame taken by a core reset that leaves after ``recovery()`` is an error; aborted frames are
+tolerated only while
 ``abort_ok`` is set (a core reset ends the frame on each egress stream with an abort beat);
-``withdraw()`` takes back a frame the test never drove. ``+show_lost`` prints every lost
-frame.
+``withdraw()`` takes back a frame the test never drove. ``+show_lost`` prints every lost copy.
+Each received copy keeps its port's receive sequence number and its first-beat cycle (the DWRR
+and shaper measurements).
 
 Coverage
 --------
@@ -297,16 +430,21 @@ The figures of the last run are in :doc:`testplan_top`, "Cover points".
 What this environment does not do yet
 -------------------------------------
 
-* No VLAN push, pop or rewrite is predicted: the bridging configuration keeps every bridged
-  frame unedited (the untagged VLAN is untagged everywhere, the tagged VLANs tagged
-  everywhere, no priority tags), and no routed frame is forwarded in this release.
-* No learning, aging, routing, multicast or mirroring model (the design drops them in this
-  release; the model predicts the placeholder drops).
-* CPU inject frames are generated by ``random_unicast`` (3% of phase B), ``interrupts`` and
-  ``reset_domains``; the inject header's trace flag and id are sent but no trace record is
-  checked (no tracer in this release).
-* Table writes under traffic are modelled for the exact-match entries only; the resolver's
-  tables are written before traffic.
+* CPU inject frames are generated by ``random_unicast`` (3% of phase B), ``counters``,
+  ``interrupts`` and ``reset_domains``; the inject header's trace flag and id are sent but no
+  trace record, capture entry, watermark or histogram bin is checked against the model (the
+  capture buffer and the tracer are not in the observability chapter yet; watermarks and
+  histograms have no model).
+* The inner-tag operation (``rw.vlan1_op``) is modelled by the editor model but never set by
+  the resolver or the replicator (their chapters keep it ``VOP_NONE``), so no top-level run
+  reaches it; the editor's own testbench is the place for it.
+* Either-way predictions cover one uncertain write per frame's lookups (all seen or none);
+  a frame whose lookups meet two uncertain writes with different outcomes is not predicted.
+  A source hit on an entry inside its aging window (it may be gone and relearned) is not
+  modelled; the learning run avoids it.
+* Table writes under traffic are modelled for the exact-match entries and for route commits
+  (root writes); the resolver's, the replicator's and the editor's tables are written before
+  traffic (their chapters order no packet against a configuration write).
 * Counters across a reset window are not predicted: ``reset_domains`` compares the counters of
   the phase after the resets with a baseline reading.
 * The ingress FIFOs are filled for the parser burst by stopping the core clock in the

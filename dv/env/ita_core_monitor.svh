@@ -337,4 +337,8 @@ class ita_core_monitor;
       end
     end
   endfunction
+  // The queue of global id qid holds a packet not yet dequeue-requested (probe q_ne).
+  function bit q_nonempty(int unsigned qid);
+    return vif.q_ne[qid];
+  endfunction
 endclass : ita_core_monitor

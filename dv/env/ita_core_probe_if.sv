@@ -14,28 +14,33 @@
 //              ef_sop, ef_eop, ef_last_b and ef_data are that word's control and data
 //   eg_bp    : some MAC port offers a beat that its MAC does not take (tvalid and not tready,
 //              the port clocks' levels as they stand at the core clock edge)
+//   q_busy   : per port, some queue of the port holds a packet not yet dequeue-requested (the
+//              queue manager's per-queue packet counts to the scheduler)
+//   q_ne     : per global queue id, the queue holds a packet not yet dequeue-requested
 interface ita_core_probe_if (
     input logic clk
 );
   localparam int unsigned DATA_W = 8 * ita_cfg_pkg::MAX_CORE_B;
   localparam int unsigned PORTS = ita_cfg_pkg::MAX_PORTS + 1;
   localparam int unsigned STAGES = 9;  // parser stages: Ethernet, 2 tags, 2 labels, L3, 2 ext, L4
-  logic                                rst_n;
-  logic                                prs_vld;
-  logic                                prs_rdy;
-  logic                   [DATA_W-1:0] prs_data;
-  ita_pkg::core_ctl_t                  prs_ctl;
-  logic                                prs_out_rdy;
-  logic                   [STAGES-1:0] prs_coll;
-  logic                                res_vld;
-  ita_pkg::parse_result_t              res;
-  logic                                lkp_vld;
-  logic                                desc_vld;
-  ita_pkg::ta_req_t                    ta_req;
-  logic                   [ PORTS-1:0] ef_wr;
-  logic                                ef_sop;
-  logic                                ef_eop;
-  logic                   [       7:0] ef_last_b;
-  logic                   [DATA_W-1:0] ef_data;
-  logic                                eg_bp;
+  logic                                 rst_n;
+  logic                                 prs_vld;
+  logic                                 prs_rdy;
+  logic                   [ DATA_W-1:0] prs_data;
+  ita_pkg::core_ctl_t                   prs_ctl;
+  logic                                 prs_out_rdy;
+  logic                   [ STAGES-1:0] prs_coll;
+  logic                                 res_vld;
+  ita_pkg::parse_result_t               res;
+  logic                                 lkp_vld;
+  logic                                 desc_vld;
+  ita_pkg::ta_req_t                     ta_req;
+  logic                   [  PORTS-1:0] ef_wr;
+  logic                                 ef_sop;
+  logic                                 ef_eop;
+  logic                   [        7:0] ef_last_b;
+  logic                   [ DATA_W-1:0] ef_data;
+  logic                                 eg_bp;
+  logic                   [  PORTS-1:0] q_busy;
+  logic                   [PORTS*8-1:0] q_ne;
 endinterface : ita_core_probe_if

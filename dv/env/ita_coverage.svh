@@ -152,12 +152,12 @@ class ita_coverage;
     cg_drop.sample();
   endfunction
 
-  function void sample_queue(ita_mdl_expect x, bit delivered);
+  function void sample_queue(ita_mdl_copy x, bit delivered);
     int unsigned n;
     if (!delivered) return;
-    port     = x.dst_port;
-    queue_i  = x.dst_queue;
-    n        = x.frm.data.size();
+    port     = x.port;
+    queue_i  = x.queue;
+    n        = x.exp_data.size();
     size_cls = (n <= 64) ? 0 : (n <= 128) ? 1 : (n <= 1518) ? 2 : 3;
     cg_queue.sample();
   endfunction

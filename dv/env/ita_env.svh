@@ -37,6 +37,7 @@ class ita_env;
   ita_cpu_agent cpu;
   ita_axil_master axil;
   ita_reg_layer regs;
+  ita_lpm_programmer lpm;
   ita_core_monitor core_mon;
   ita_scoreboard sb;
   ita_coverage cov;
@@ -45,6 +46,18 @@ class ita_env;
   longint unsigned last_egress_cycle;
   bit show_pred;  // +verbose: print every prediction
   int unsigned errors;
+  // Every parsed frame deferred to the cycle of its lookups (learning, aging, route changes)
+  bit defer_all;
+  // The counter reads of the run include the replicator's and the exact-match engine's tables
+  bit read_mc;
+  // Route changes under traffic (track_lpm): a root write of the prefix-match engine on the
+  // table-access request bus in cycle t commits the pending changes of the model's route
+  // set; the chapter's ordering (a root write executed the cycle after its request is seen by
+  // lookups whose key is in a later cycle; the key is presented with the parse result at the
+  // resolver, R, whose view is R + 4) gives the first view that sees it as t + 6; the model
+  // takes t + 5 to t + 7 as the window (frames there are predicted either way).
+  bit track_lpm;
+  longint unsigned lpm_commits;
   // MAC entries written under traffic
   bit track_em;
   bit dyn_mac[bit [47:0]];
@@ -66,6 +79,8 @@ class ita_env;
     cpu               = new(cfg.cpu_port, ita_tb_vifs::inj, ita_tb_vifs::trap, crif);
     axil              = new(ita_tb_vifs::axil);
     regs              = new(axil, cfg);
+    regs.mtbl         = mdl.tbl;
+    lpm               = new(regs, mdl.tbl, cfg.core_bytes == 64);
     core_mon          = new(ita_tb_vifs::probe, crif, cfg.core_bytes);
     sb                = new(mdl);
     cov               = new();
@@ -76,6 +91,10 @@ class ita_env;
     core_mon.cov      = cov;
     errors            = 0;
     track_em          = 1'b0;
+    defer_all         = 1'b0;
+    read_mc           = 1'b0;
+    track_lpm         = 1'b0;
+    lpm_commits       = 0;
     em_writes_seen    = 0;
     tbl_near          = 0;
   endfunction
@@ -101,6 +120,7 @@ class ita_env;
       core_mon.run();
       stack_cov();
       watch_em_writes();
+      watch_lpm_commits();
       decide_loop();
     join_none
   endtask
@@ -136,6 +156,17 @@ class ita_env;
       mdl.tbl.log_mac(w.e, crif.core_cycle + 1);
       em_kind_of[{w.e.key.vid, w.e.key.mac}][crif.core_cycle+1] = w.kind;
       em_writes_seen++;
+    end
+  endtask
+
+  local task watch_lpm_commits();
+    forever begin
+      ita_pkg::ta_req_t r;
+      @(posedge crif.core_clk);
+      if (!track_lpm) continue;
+      r = core_mon.vif.ta_req;
+      if (!r.vld || !r.wr || r.table_id != ita_pkg::TBL_LPM_ROOT) continue;
+      if (mdl.tbl.commit_pending(crif.core_cycle + 5, crif.core_cycle + 7) != 0) lpm_commits++;
     end
   endtask
 
@@ -217,6 +248,10 @@ class ita_env;
             x.pr.mac_sa
         )))
       x.deferred = 1'b1;
+    // Learning, aging or route changes under traffic: every parsed frame is decided at the
+    // cycle of its lookups, in lookup order (a truncated frame has lost its tag; the runs
+    // with defer_all send none).
+    if (defer_all && x.parsed && x.reason != ita_pkg::DROP_OVERSIZE) x.deferred = 1'b1;
     if (show_pred) $display("env: predict %s", x.brief());
     sb.add(x);
     if (f.src_port == cfg.cpu_port) void'(cpu.mbx.try_put(f));
@@ -254,34 +289,56 @@ class ita_env;
     repeat (200) @(posedge crif.core_clk);
   endtask
 
-  // Reads every counter of the switch into a counter record indexed as the model's.
-  task read_counters(ita_mdl_counters dut);
+  // Reads every counter of the switch into a counter record indexed as the model's; with
+  // read_mc also the replicator's and the exact-match engine's tables (the observability
+  // chapter's TBL_OBS_MC_CNT, TBL_OBS_MC_DROP_CNT, TBL_OBS_EM_CNT). snap: the snapshot
+  // values (index bit 16) instead of the live ones.
+  task read_counters(ita_mdl_counters dut, bit snap = 1'b0);
     longint unsigned pk;
     longint unsigned by;
     dut.clear();
     for (int unsigned p = 0; p <= cfg.nports; p++) begin
-      regs.read_cnt(ita_pkg::TBL_OBS_PORT_CNT, regs.port_cnt_index(ita_pkg::PCNT_RX, p), pk, by);
+      regs.read_cnt(ita_pkg::TBL_OBS_PORT_CNT, regs.port_cnt_index(ita_pkg::PCNT_RX, p), pk, by,
+                    snap);
       dut.rx[p] = '{pk, by};
-      regs.read_cnt(ita_pkg::TBL_OBS_PORT_CNT, regs.port_cnt_index(ita_pkg::PCNT_TX, p), pk, by);
+      regs.read_cnt(ita_pkg::TBL_OBS_PORT_CNT, regs.port_cnt_index(ita_pkg::PCNT_TX, p), pk, by,
+                    snap);
       dut.tx[p] = '{pk, by};
     end
     for (int unsigned q = 0; q < cfg.total_queues(); q++) begin
-      regs.read_cnt(ita_pkg::TBL_OBS_Q_CNT, regs.q_cnt_index(ita_pkg::QCNT_ENQ, q), pk, by);
+      regs.read_cnt(ita_pkg::TBL_OBS_Q_CNT, regs.q_cnt_index(ita_pkg::QCNT_ENQ, q), pk, by, snap);
       dut.enq[q] = '{pk, by};
-      regs.read_cnt(ita_pkg::TBL_OBS_Q_CNT, regs.q_cnt_index(ita_pkg::QCNT_DEQ, q), pk, by);
+      regs.read_cnt(ita_pkg::TBL_OBS_Q_CNT, regs.q_cnt_index(ita_pkg::QCNT_DEQ, q), pk, by, snap);
       dut.deq[q] = '{pk, by};
-      regs.read_cnt(ita_pkg::TBL_OBS_Q_CNT, regs.q_cnt_index(ita_pkg::QCNT_DROP, q), pk, by);
+      regs.read_cnt(ita_pkg::TBL_OBS_Q_CNT, regs.q_cnt_index(ita_pkg::QCNT_DROP, q), pk, by, snap);
       dut.qdrop[q] = '{pk, by};
     end
     for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) begin
-      regs.read_cnt(ita_pkg::TBL_OBS_DROP_CNT, r, pk, by);
+      regs.read_cnt(ita_pkg::TBL_OBS_DROP_CNT, r, pk, by, snap);
       dut.drop[r] = '{pk, by};
+    end
+    if (!read_mc) return;
+    for (int unsigned q = 0; q < cfg.total_queues(); q++) begin
+      regs.read_cnt(ita_pkg::table_id_e'(regs.TBL_OBS_MC_CNT), regs.mc_cnt_index(0, q), pk, by,
+                    snap);
+      dut.mc_copy[q] = '{pk, by};
+      regs.read_cnt(ita_pkg::table_id_e'(regs.TBL_OBS_MC_CNT), regs.mc_cnt_index(1, q), pk, by,
+                    snap);
+      dut.mc_qdrop[q] = '{pk, by};
+    end
+    for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+      regs.read_cnt(ita_pkg::table_id_e'(regs.TBL_OBS_MC_DROP_CNT), r, pk, by, snap);
+      dut.mc_drop[r] = '{pk, by};
+    end
+    for (int unsigned e = 0; e < 8; e++) begin
+      regs.read_cnt(ita_pkg::table_id_e'(regs.TBL_OBS_EM_CNT), e, pk, by, snap);
+      dut.em[e] = '{pk, by};
     end
   endtask
 
   function int unsigned agent_errors();
     int unsigned n;
-    n = cpu.errors + axil.errors + regs.errors + core_mon.errors + errors;
+    n = cpu.errors + axil.errors + regs.errors + core_mon.errors + errors + lpm.errors;
     foreach (mon[p]) n += mon[p].errors;
     return n;
   endfunction

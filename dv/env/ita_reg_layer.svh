@@ -9,29 +9,25 @@
 // skips the data registers that already hold the value; forget_wdata() drops that knowledge
 // (after a reset of the core domain, which returns them to 0, the test calls it).
 // MAC entries are placed as the exact-match chapter defines: bucket of hash 0, then of
-// hash 1, then the overflow CAM; the hashes are computed here from that definition.
+// hash 1, then the overflow CAM; the model's tables compute the hashes from that definition
+// and keep the places taken.
 class ita_reg_layer;
-  // Generator polynomials of the two bucket hashes (exact-match chapter, "Hash functions")
-  localparam bit [15:0] POLY0 = 16'h8BB7;
-  localparam bit [15:0] POLY1 = 16'h755B;
-  ita_axil_master           axil;
-  ita_mdl_cfg               cfg;
-  int unsigned              errors;
-  longint unsigned          ta_accesses;
-  // Ways used per bucket of each hash table, CAM slots used (what this layer installed)
-  local int unsigned        used0[int unsigned];
-  local int unsigned        used1[int unsigned];
-  local int unsigned        cam_used;
+  ita_axil_master         axil;
+  ita_mdl_cfg             cfg;
+  int unsigned            errors;
+  longint unsigned        ta_accesses;
+  // The model's tables: where MAC entries sit (places of the exact-match chapter)
+  ita_mdl_tables          mtbl;
   // Values of TA_WDATA0..3 as last written, where known
-  local bit          [31:0] wdata_val           [4];
-  local bit                 wdata_known         [4];
+  local bit        [31:0] wdata_val   [4];
+  local bit               wdata_known [4];
 
   function new(ita_axil_master m, ita_mdl_cfg c);
     axil        = m;
     cfg         = c;
     errors      = 0;
     ta_accesses = 0;
-    cam_used    = 0;
+    mtbl        = null;
     forget_wdata();
   endfunction
 
@@ -159,33 +155,10 @@ class ita_reg_layer;
   endtask
 
   // -----------------------------------------------------------------------------------------
-  // Exact-match entries: CRC-16 of the 60-bit key {vid, mac} (key bit 59 first, initial
-  // remainder 0, not reflected), polynomial 0x8BB7 for hash 0 and 0x755B for hash 1, folded
-  // to the bucket index width (bucket bit i = XOR of remainder bits j, j mod width = i).
+  // Exact-match entries: placed as the exact-match chapter defines (the model's tables compute
+  // the two CRC-16 bucket hashes from that definition and keep the places taken, also by the
+  // learn engine)
   // -----------------------------------------------------------------------------------------
-  static function bit [15:0] crc16(bit [15:0] poly, bit [59:0] key);
-    bit [15:0] c;
-    c = '0;
-    for (int i = 59; i >= 0; i--) begin
-      bit fb;
-      fb = c[15] ^ key[i];
-      c  = {c[14:0], 1'b0};
-      if (fb) c ^= poly;
-    end
-    return c;
-  endfunction
-
-  function int unsigned bucket(int unsigned h, bit [59:0] key);
-    bit [15:0] c;
-    bit [15:0] b;
-    int unsigned bw;
-    bw = ita_cfg_pkg::idx_w(cfg.mac_buckets);
-    c  = crc16((h == 0) ? POLY0 : POLY1, key);
-    b  = '0;
-    for (int unsigned j = 0; j < 16; j++) b[j%bw] ^= c[j];
-    return int'(b) & (cfg.mac_buckets - 1);
-  endfunction
-
   // Table data of an entry: ita_pkg::em_entry_t in bits 73:0.
   static function bit [127:0] em_data(ita_pkg::em_entry_t e);
     return 128'(e);
@@ -195,32 +168,10 @@ class ita_reg_layer;
   // bucket of hash 0, else of hash 1, else the next CAM slot; ok = 0 when every place is taken.
   function void alloc_mac(bit [59:0] key, output ita_pkg::table_id_e tbl, output int unsigned idx,
                           output bit ok);
-    int unsigned b;
-    ok  = 1'b1;
-    tbl = ita_pkg::TBL_EM_CAM;
-    idx = 0;
-    b   = bucket(0, key);
-    if (!used0.exists(b)) used0[b] = 0;
-    if (used0[b] < cfg.mac_ways) begin
-      tbl = ita_pkg::TBL_EM_BUCKET0;
-      idx = b * cfg.mac_ways + used0[b];
-      used0[b]++;
-      return;
-    end
-    b = bucket(1, key);
-    if (!used1.exists(b)) used1[b] = 0;
-    if (used1[b] < cfg.mac_ways) begin
-      tbl = ita_pkg::TBL_EM_BUCKET1;
-      idx = b * cfg.mac_ways + used1[b];
-      used1[b]++;
-      return;
-    end
-    if (cam_used < cfg.mac_cam) begin
-      idx = cam_used;
-      cam_used++;
-      return;
-    end
-    ok = 1'b0;
+    int unsigned t;
+    mtbl.place(key, t, idx, ok);
+    tbl = (t == 0) ? ita_pkg::TBL_EM_BUCKET0 : (t == 1) ? ita_pkg::TBL_EM_BUCKET1 :
+        ita_pkg::TBL_EM_CAM;
   endfunction
 
   // Installs an entry where the exact-match engine looks for it; returns 0 when every place
@@ -233,9 +184,9 @@ class ita_reg_layer;
   endtask
 
   function void forget_macs();
-    used0.delete();
-    used1.delete();
-    cam_used = 0;
+    mtbl.slot_tbl.delete();
+    mtbl.slot_idx.delete();
+    mtbl.slot_key.delete();
   endfunction
 
   // -----------------------------------------------------------------------------------------
@@ -252,7 +203,148 @@ class ita_reg_layer;
       default:                 e.trust = ita_rsv_pkg::TRUST_PORT;
     endcase
     e.mirror = pc.mirror;
-    ta_write(ita_pkg::TBL_RSV_PORT, p, 128'(e));
+    // Egress mirror (bit 18) and learning enable (bit 19), the resolver chapter's layout
+    ta_write(ita_pkg::TBL_RSV_PORT, p,
+             128'(e) | (128'(pc.egr_mirror) << 18) | (128'(pc.learn_en) << 19));
+  endtask
+
+  // Next hop, forwarding half (TBL_RSV_NHOP): port 3:0, queue 6:4, queue select 7, action 9:8,
+  // mirror 10, copy-to-CPU 11, egress VID 23:12, egress untagged 24 (resolver chapter).
+  task set_rsv_nhop(int unsigned i, ita_mdl_tables::nhop_t n);
+    bit [127:0] d;
+    d = '0;
+    d[3:0] = 4'(n.port);
+    d[6:4] = 3'(n.queue);
+    d[7] = n.qsel;
+    d[9:8] = 2'(n.action);
+    d[10] = n.mirror;
+    d[11] = n.copy_cpu;
+    d[23:12] = 12'(n.vid);
+    d[24] = n.untagged;
+    ta_write(ita_pkg::TBL_RSV_NHOP, i, d);
+  endtask
+
+  // Next hop, rewrite half (TBL_PED_NHOP, index next hop x 2 + half; packet editor chapter):
+  // half 0 dmac 47:0, smac 95:48, smac_router 96; half 1 label0 19:0, label1 39:20, mpls_op
+  // 41:40, push2 42, tc 45:43, tc_set 46, ttl 54:47, ttl_set 55, evid 67:56, evid_en 68,
+  // evid_untag 69.
+  task set_ped_nhop(int unsigned i, ita_mdl_tables::nhop_t n);
+    bit [127:0] d;
+    d = '0;
+    d[47:0] = n.dmac;
+    d[95:48] = n.smac;
+    d[96] = n.smac_router;
+    ta_write(ita_pkg::TBL_PED_NHOP, 2 * i, d);
+    d = '0;
+    d[19:0] = n.label0;
+    d[39:20] = n.label1;
+    d[41:40] = 2'(n.mpls_op);
+    d[42] = n.push2;
+    d[45:43] = n.tc;
+    d[46] = n.tc_set;
+    d[54:47] = n.ttl;
+    d[55] = n.ttl_set;
+    d[67:56] = 12'(n.evid);
+    d[68] = n.evid_en;
+    d[69] = n.evid_untag;
+    ta_write(ita_pkg::TBL_PED_NHOP, 2 * i + 1, d);
+  endtask
+
+  // Group (TBL_RSV_GROUP): rep_base 11:0, rep_len 24:12, excl_src 25 (resolver chapter).
+  task set_group(int unsigned g, ita_mdl_tables::group_t e);
+    bit [127:0] d;
+    d = '0;
+    d[11:0] = 12'(e.base);
+    d[24:12] = 13'(e.len);
+    d[25] = e.excl_src;
+    ta_write(ita_pkg::TBL_RSV_GROUP, g, d);
+  endtask
+
+  // Replication-list entry (TBL_MCR_LIST): port 3:0, untagged 4, VID 16:5, routed 17, next
+  // hop 29:18 (multicast replicator chapter).
+  task set_rep(int unsigned i, ita_mdl_tables::rep_t e);
+    bit [127:0] d;
+    d = '0;
+    d[3:0] = 4'(e.port);
+    d[4] = e.untagged;
+    d[16:5] = 12'(e.vid);
+    d[17] = e.routed;
+    d[29:18] = 12'(e.nhop);
+    ta_write(ita_pkg::TBL_MCR_LIST, i, d);
+  endtask
+
+  // Resolver configuration (TBL_RSV_CONFIG, index 0): mirror port 3:0, mirror queue 6:4,
+  // no-route trap 8, TTL trap 9, IP-exception trap 10.
+  task set_rsv_config(ita_mdl_tables t);
+    bit [127:0] d;
+    d = '0;
+    d[3:0] = 4'(t.mir_port);
+    d[6:4] = 3'(t.mir_queue);
+    d[8] = t.trap_no_route;
+    d[9] = t.trap_ttl;
+    d[10] = t.trap_ipx;
+    ta_write(ita_pkg::TBL_RSV_CONFIG, 0, d);
+  endtask
+
+  // Exact-match configuration (TBL_EM_CFG, index 0): LEARN_MODE 1:0, AGE_EN 2, AGE_NTF_EN 3,
+  // LEARN_GAP 31:16, AGE_PERIOD 63:32, NTF_LEVEL 71:64 (exact-match chapter).
+  task set_em_cfg(int unsigned mode, bit age_en, bit age_ntf, int unsigned gap, int unsigned period,
+                  int unsigned ntf_level);
+    bit [127:0] d;
+    d = '0;
+    d[1:0] = 2'(mode);
+    d[2] = age_en;
+    d[3] = age_ntf;
+    d[31:16] = 16'(gap);
+    d[63:32] = 32'(period);
+    d[71:64] = 8'(ntf_level);
+    ta_write(ita_pkg::TBL_EM_CFG, 0, d);
+  endtask
+
+  // Scheduler queue entry (TBL_SCH_QUEUE, index global queue id): dwrr 0, shaper_en 1, weight
+  // 15:8, rate 51:32, burst 83:64 (scheduler chapter).
+  task set_sch_queue(int unsigned qid, bit dwrr, bit shaper_en, int unsigned weight,
+                     int unsigned rate, int unsigned burst);
+    bit [127:0] d;
+    d = '0;
+    d[0] = dwrr;
+    d[1] = shaper_en;
+    d[15:8] = 8'(weight);
+    d[51:32] = 20'(rate);
+    d[83:64] = 20'(burst);
+    ta_write(ita_pkg::TBL_SCH_QUEUE, qid, d);
+  endtask
+
+  // Scheduler port entry (TBL_SCH_PORT, index port): shaper_en 0, quantum_shift 10:8,
+  // overhead 21:16, rate 51:32, burst 83:64.
+  task set_sch_port(int unsigned port, bit shaper_en, int unsigned qshift, int unsigned overhead,
+                    int unsigned rate, int unsigned burst);
+    bit [127:0] d;
+    d = '0;
+    d[0] = shaper_en;
+    d[10:8] = 3'(qshift);
+    d[21:16] = 6'(overhead);
+    d[51:32] = 20'(rate);
+    d[83:64] = 20'(burst);
+    ta_write(ita_pkg::TBL_SCH_PORT, port, d);
+  endtask
+
+  // Buffer admission per queue (TBL_BM_QADM, index global queue id): ALPHA 3:0, RESERVE 18:4;
+  // per port (TBL_BM_PADM, index port): PLIM 14:0, PLIM_EN 15 (buffer manager chapter).
+  task set_bm_qadm(int unsigned qid, int unsigned alpha, int unsigned reserve);
+    bit [127:0] d;
+    d = '0;
+    d[3:0] = 4'(alpha);
+    d[18:4] = 15'(reserve);
+    ta_write(ita_pkg::table_id_e'(8'h53), qid, d);
+  endtask
+
+  task set_bm_padm(int unsigned port, bit en, int unsigned plim);
+    bit [127:0] d;
+    d = '0;
+    d[14:0] = 15'(plim);
+    d[15] = en;
+    ta_write(ita_pkg::table_id_e'(8'h54), port, d);
   endtask
 
   task set_rsv_vlan(int unsigned vid, ita_mdl_tables::vlan_t v);
@@ -287,10 +379,10 @@ class ita_reg_layer;
   endfunction
 
   task read_cnt(ita_pkg::table_id_e tbl, int unsigned index, output longint unsigned pkts,
-                output longint unsigned bytes);
+                output longint unsigned bytes, input bit snap = 1'b0);
     bit [127:0] d;
     bit err;
-    ta_access(tbl, index, 1'b0, 1'b0, '0, d, err, 1'b0, 1'b0);
+    ta_access(tbl, index | (int'(snap) << 16), 1'b0, 1'b0, '0, d, err, 1'b0, 1'b0);
     cnt_decode(d, pkts, bytes);
   endtask
 
@@ -301,4 +393,22 @@ class ita_reg_layer;
   function int unsigned q_cnt_index(ita_pkg::queue_cnt_kind_e kind, int unsigned qid);
     return int'(kind) * 128 + qid;
   endfunction
+
+  // The replicator's counters (observability chapter): TBL_OBS_MC_CNT (0x93) index
+  // {kind[8:7], qid[6:0]}, kind 0 copies enqueued, 1 copies dropped; TBL_OBS_MC_DROP_CNT
+  // (0x94) index reason; TBL_OBS_EM_CNT (0x95) index em_evt_e. Snapshot reads: index bit 16.
+  localparam int unsigned OBS_SNAP_BIT = 16;
+  localparam bit [7:0] TBL_OBS_MC_CNT = 8'h93;
+  localparam bit [7:0] TBL_OBS_MC_DROP_CNT = 8'h94;
+  localparam bit [7:0] TBL_OBS_EM_CNT = 8'h95;
+  localparam bit [7:0] TBL_OBS_CTRL = 8'h98;
+
+  function int unsigned mc_cnt_index(int unsigned kind, int unsigned qid);
+    return kind * 128 + qid;
+  endfunction
+
+  // Requests a snapshot of every counter (a write of TBL_OBS_CTRL entry 0).
+  task snapshot();
+    ta_write(ita_pkg::table_id_e'(TBL_OBS_CTRL), 0, '0);
+  endtask
 endclass : ita_reg_layer

@@ -1,20 +1,28 @@
-// ita_scoreboard: checks every frame that leaves the switch against the reference model, per
-// egress port and queue, in order, and accounts for every drop by its reason.
+// ita_scoreboard: checks every copy that leaves the switch against the reference model, per
+// egress port and queue, in order, byte for byte, and accounts for every drop by its reason.
 //
-// add() takes the model's prediction for each offered frame. A frame predicted to leave is
-// kept in the order list of (egress port, queue, ingress port): frames from one ingress port
-// to one egress queue leave in arrival order (the specification, "Ordering"). egress() finds a
-// received frame by its tag and checks port, bytes, abort flag and order; predicted frames
-// ahead of it in its order list are lost frames: allowed only when the prediction says a drop
-// the model cannot time may take them (may_lose), and each is reconciled with the switch's
-// drop counters at the end. A lost frame that arrives later is an order error.
-// finish() ends the run: every frame still pending is lost (the same rule), and the model
-// counters are built from the final fates for check_counters().
+// add() takes the model's prediction for each offered frame: a drop with its reason, or the
+// list of its copies (ita_mdl_copy). Each copy predicted to leave is kept in the order list of
+// (egress port, queue, ingress port, replicated or not): frames from one ingress port to one
+// egress queue leave in arrival order, and the multicast replicator's copies reach each port
+// in frame order; the order between a unicast and a replicated flow is not kept (the
+// architecture chapter, "Ordering"), so the two are listed apart. egress() finds a received
+// frame by its tag, takes the pending copy of that frame for the port (the one whose bytes
+// match, where a frame has several copies for one port) and checks bytes, abort flag and
+// order; copies ahead of it in its order list are lost copies: allowed only when the
+// prediction says a drop the model cannot time may take them (may_lose), and each is
+// reconciled with the switch's drop counters at the end. A lost copy that arrives later is an
+// order error. finish() ends the run: every copy still pending is lost (the same rule), and
+// the model counters are built from the final fates for check_counters().
+//
+// Either-way predictions (ita_mdl_expect::alt): the copies of both predictions are optional;
+// a received frame matches a copy of either; at the end the received copies must be exactly
+// those of one prediction (less copies that may be lost), which is then the frame's fate.
 //
 // Deferred decisions (table writes under traffic): a prediction marked deferred waits
 // (ST_UNDECIDED) until decide() gives it the decision for the table as the frame's lookups
-// saw it; it then joins its order list at the place of its frame id. A frame that leaves
-// before it is decided is an error.
+// saw it; its copies then join their order lists at the place of the frame id. A frame that
+// leaves before it is decided is an error.
 // Resets of single domains: touch() marks a frame that a reset may take: it may be lost
 // (counted apart, not reconciled with the drop counters), and if it leaves it must leave as
 // predicted. A frame taken by a core reset (core_touched) that leaves after recovery() is an
@@ -28,49 +36,67 @@ class ita_scoreboard;
                      ita_pkg::DROP_BUF_EXHAUSTED, ita_pkg::DROP_NO_DESCRIPTOR};
   endfunction
 
-  ita_mdl_switch   mdl;
-  ita_mdl_expect   by_tag[int unsigned];
-  ita_mdl_expect   order_q[int unsigned]                                [$];
-  ita_mdl_expect   all                                              [$];
-  int unsigned     errors;
-  int unsigned     max_errors_shown;
-  longint unsigned received;
-  longint unsigned lost;
+  ita_mdl_switch mdl;
+  ita_mdl_expect by_tag[int unsigned];
+  ita_mdl_copy order_q[int unsigned][$];
+  ita_mdl_expect all[$];
+  int unsigned errors;
+  int unsigned max_errors_shown;
+  longint unsigned received;  // copies received and matched
+  longint unsigned frames_received;  // frames with at least one copy received
+  longint unsigned lost;  // frames taken whole (no copy left) by a drop the model cannot time
+  longint unsigned lost_copies;  // copies lost from frames of which other copies left
+  longint unsigned lost_uc;  // of the frames lost whole: not replicated
+  longint unsigned lost_rep;  // ... replicated, with their copy counts
+  int unsigned lost_rep_n[$];
   longint unsigned predicted_drops;
+  longint unsigned copy_drops;  // copies dropped as predicted for their own reason
   longint unsigned drop_by_reason[int unsigned];
   // Frames whose fate was confirmed (received, or dropped as predicted), by the resolver's
-  // precedence row, and frames received at the CPU port by their trap reason (finish())
+  // precedence row, and copies received at the CPU port by their trap reason (finish())
   longint unsigned row_count[int unsigned];
   longint unsigned trap_by_reason[int unsigned];
-  longint unsigned rx_by_port[int unsigned];
-  longint unsigned tx_by_port[int unsigned];
-  longint unsigned rx_by_queue[int unsigned];
+  longint unsigned copies_by_kind[int unsigned];
+  // Either-way predictions: how many, and how many the switch decided for the alternative
+  longint unsigned either_total;
+  longint unsigned either_alt;
   // Received frames' latency, first ingress beat to first egress beat (core cycles)
   longint unsigned lat_min;
   longint unsigned lat_max;
   // Hook for coverage of queue events and drops
-  ita_coverage     cov;
+  ita_coverage cov;
   // While set (resets asserted), aborted, cut or unknown frames are counted, not errors.
-  bit              tolerant;
+  bit tolerant;
   longint unsigned tolerated;
   // Deferred decisions, by tag; how many were decided and how many changed by it
-  ita_mdl_expect   undecided[int unsigned];
+  ita_mdl_expect undecided[int unsigned];
   longint unsigned deferred_total;
   longint unsigned deferred_changed;
   // Single-domain resets: aborted frames tolerated while abort_ok; touched frames
-  bit              abort_ok;
-  bit              show_lost;  // +show_lost: print every lost frame
+  bit abort_ok;
+  bit show_lost;  // +show_lost: print every lost copy
   longint unsigned touched_total;
   longint unsigned lost_touched;
   longint unsigned withdrawn;
+  // Egress frames matched per tag (either-way decisions)
+  int unsigned got_n[int unsigned];
+  // Frames seen per egress port, in arrival order (every frame, matched or not)
+  longint unsigned rx_count[int unsigned];
 
   function new(ita_mdl_switch m);
     mdl              = m;
     errors           = 0;
     max_errors_shown = 20;
     received         = 0;
+    frames_received  = 0;
     lost             = 0;
+    lost_copies      = 0;
+    lost_uc          = 0;
+    lost_rep         = 0;
     predicted_drops  = 0;
+    copy_drops       = 0;
+    either_total     = 0;
+    either_alt       = 0;
     lat_min          = '1;
     lat_max          = 0;
     cov              = null;
@@ -85,16 +111,17 @@ class ita_scoreboard;
     withdrawn        = 0;
   endfunction
 
-  // Starts a new phase after a reset: frames still pending are lost (allowed where the
+  // Starts a new phase after a reset: copies still pending are lost (allowed where the
   // prediction says may_lose), and the accounting of the counters starts again (the init
   // sweep cleared them). Predictions stay known, so an old frame that leaves later is an error.
   function void new_epoch();
     foreach (order_q[k]) begin
       while (order_q[k].size() > 0) begin
-        ita_mdl_expect y;
+        ita_mdl_copy y;
         y = order_q[k].pop_front();
-        y.state = ita_mdl_expect::ST_LOST;
-        if (!y.may_lose) error($sformatf("%s lost in a reset", y.brief()));
+        y.state = ita_mdl_copy::CS_LOST;
+        if (!y.may_lose && !y.optional) error($sformatf("%s lost in a reset", y.parent.brief()));
+        y.parent.update_state();
       end
     end
     foreach (undecided[t]) begin
@@ -106,11 +133,17 @@ class ita_scoreboard;
     if (all[i].state == ita_mdl_expect::ST_PENDING) all[i].state = ita_mdl_expect::ST_LOST;
     all.delete();
     received        = 0;
+    frames_received = 0;
     lost            = 0;
+    lost_copies     = 0;
+    lost_uc         = 0;
+    lost_rep        = 0;
     predicted_drops = 0;
+    copy_drops      = 0;
     drop_by_reason.delete();
     row_count.delete();
     trap_by_reason.delete();
+    copies_by_kind.delete();
   endfunction
 
   function void error(string msg);
@@ -118,8 +151,9 @@ class ita_scoreboard;
     if (errors <= max_errors_shown) $error("scoreboard: %s", msg);
   endfunction
 
-  static function int unsigned okey(int unsigned port, int unsigned q, int unsigned src);
-    return (port * 8 + q) * 16 + src;
+  // Order list of a copy: egress port, queue, ingress port, and whether the replicator made it.
+  static function int unsigned okey(ita_mdl_copy c);
+    return (((c.port * 8 + c.queue) * 16 + c.parent.frm.src_port) * 2) + int'(c.mc);
   endfunction
 
   function void add(ita_mdl_expect x);
@@ -129,6 +163,7 @@ class ita_scoreboard;
     end
     by_tag[x.frm.id] = x;
     all.push_back(x);
+    if (x.alt != null) either_total++;
     if (x.deferred) begin
       x.state = ita_mdl_expect::ST_UNDECIDED;
       undecided[x.frm.id] = x;
@@ -137,21 +172,44 @@ class ita_scoreboard;
     place(x);
   endfunction
 
-  // A decided prediction joins its order list at the place of its frame id (frames of one
-  // ingress port are offered in id order), or is counted as a predicted drop.
+  local function void place_copies(ita_mdl_expect x);
+    foreach (x.copies[j]) begin
+      ita_mdl_copy c;
+      int unsigned k;
+      int i;
+      c = x.copies[j];
+      if (!c.delivered()) begin
+        c.state = ita_mdl_copy::CS_DROPPED;
+        continue;
+      end
+      c.state = ita_mdl_copy::CS_PENDING;
+      k = okey(c);
+      i = order_q[k].size();
+      while (i > 0 && order_q[k][i-1].parent.frm.id > x.frm.id) i--;
+      order_q[k].insert(i, c);
+    end
+  endfunction
+
+  // A decided prediction's copies join their order lists at the place of the frame id
+  // (frames of one ingress port are offered in id order), or it is counted as a predicted drop.
   local function void place(ita_mdl_expect x);
-    int unsigned k;
-    int i;
     if (!x.delivered()) begin
       x.state = ita_mdl_expect::ST_DROPPED;
       predicted_drops++;
       return;
     end
     x.state = ita_mdl_expect::ST_PENDING;
-    k = okey(x.dst_port, x.dst_queue, x.frm.src_port);
-    i = order_q[k].size();
-    while (i > 0 && order_q[k][i-1].frm.id > x.frm.id) i--;
-    order_q[k].insert(i, x);
+    place_copies(x);
+    if (x.alt != null) begin
+      foreach (x.copies[i]) x.copies[i].optional = 1'b1;
+      foreach (x.alt.copies[i]) begin
+        x.alt.copies[i].optional = 1'b1;
+        x.alt.copies[i].alt_id   = 1;
+        x.alt.copies[i].parent   = x;
+      end
+      place_copies(x.alt);
+    end
+    x.update_state();
   endfunction
 
   // Gives a deferred prediction x the decision y made for the table its lookups saw.
@@ -169,22 +227,29 @@ class ita_scoreboard;
     if (!x.touched) touched_total++;
     x.touched  = 1'b1;
     x.may_lose = 1'b1;
+    foreach (x.copies[i]) x.copies[i].may_lose = 1'b1;
     if (core) x.core_touched = 1'b1;
+  endfunction
+
+  local function void unlist(ita_mdl_copy c);
+    int unsigned k;
+    k = okey(c);
+    if (!order_q.exists(k)) return;
+    foreach (order_q[k][i]) begin
+      if (order_q[k][i] == c) begin
+        order_q[k].delete(i);
+        return;
+      end
+    end
   endfunction
 
   // The test takes back a frame it queued and never drove (its driver was flushed).
   function void withdraw(ita_mdl_expect x);
-    int unsigned k;
     if (x.state == ita_mdl_expect::ST_UNDECIDED) undecided.delete(x.frm.id);
-    if (x.state == ita_mdl_expect::ST_PENDING) begin
-      k = okey(x.dst_port, x.dst_queue, x.frm.src_port);
-      foreach (order_q[k][i]) begin
-        if (order_q[k][i] == x) begin
-          order_q[k].delete(i);
-          break;
-        end
-      end
-    end
+    foreach (x.copies[i]) if (x.copies[i].state == ita_mdl_copy::CS_PENDING) unlist(x.copies[i]);
+    if (x.alt != null)
+      foreach (x.alt.copies[i])
+      if (x.alt.copies[i].state == ita_mdl_copy::CS_PENDING) unlist(x.alt.copies[i]);
     if (x.state == ita_mdl_expect::ST_DROPPED) predicted_drops--;
     x.state = ita_mdl_expect::ST_WITHDRAWN;
     withdrawn++;
@@ -201,10 +266,13 @@ class ita_scoreboard;
   function void recovery();
     foreach (order_q[k]) begin
       for (int i = order_q[k].size() - 1; i >= 0; i--) begin
-        if (order_q[k][i].core_touched) begin
-          order_q[k][i].state = ita_mdl_expect::ST_LOST;
-          lost_touched++;
+        if (order_q[k][i].parent.core_touched) begin
+          ita_mdl_expect x;
+          x = order_q[k][i].parent;
+          order_q[k][i].state = ita_mdl_copy::CS_LOST;
           order_q[k].delete(i);
+          x.update_state();
+          if (x.state == ita_mdl_expect::ST_LOST) lost_touched++;
         end
       end
     end
@@ -219,12 +287,27 @@ class ita_scoreboard;
     end
   endfunction
 
+  // Copies of x (and of its alternative) to port p in state st.
+  local function void copies_at(ita_mdl_expect x, int unsigned p, ita_mdl_copy::cstate_e st,
+                                ref ita_mdl_copy r[$]);
+    foreach (x.copies[i])
+    if (x.copies[i].port == p && x.copies[i].state == st) r.push_back(x.copies[i]);
+    if (x.alt != null)
+      foreach (x.alt.copies[i])
+      if (x.alt.copies[i].port == p && x.alt.copies[i].state == st) r.push_back(x.alt.copies[i]);
+  endfunction
+
   function void egress(ita_frame got);
     int unsigned t;
     ita_mdl_expect x;
+    ita_mdl_copy cand[$];
+    ita_mdl_copy c;
     int unsigned k;
     string why;
-    t = got.tag();
+    longint unsigned seq;
+    if (!rx_count.exists(got.dst_port)) rx_count[got.dst_port] = 0;
+    seq = rx_count[got.dst_port]++;
+    t   = got.tag();
     if ((tolerant || abort_ok) && got.aborted) begin
       tolerated++;
       return;
@@ -245,10 +328,6 @@ class ita_scoreboard;
     end
     x = by_tag[t];
     if (got.aborted) error($sformatf("port %0d: %s left aborted", got.dst_port, x.brief()));
-    if (x.state == ita_mdl_expect::ST_RECEIVED) begin
-      error($sformatf("port %0d: %s received twice", got.dst_port, x.brief()));
-      return;
-    end
     if (x.state == ita_mdl_expect::ST_DROPPED) begin
       error($sformatf(
             "port %0d: %s left the switch (expected drop %s)",
@@ -270,69 +349,138 @@ class ita_scoreboard;
       error($sformatf("port %0d: %s left, but it was never driven", got.dst_port, x.frm.brief()));
       return;
     end
-    if (x.state == ita_mdl_expect::ST_LOST && x.core_touched) begin
-      error($sformatf(
-            "port %0d: %s left after the recovery from a core reset", got.dst_port, x.brief()));
+    copies_at(x, got.dst_port, ita_mdl_copy::CS_PENDING, cand);
+    if (cand.size() == 0) begin
+      ita_mdl_copy late[$];
+      ita_mdl_copy done[$];
+      copies_at(x, got.dst_port, ita_mdl_copy::CS_LOST, late);
+      copies_at(x, got.dst_port, ita_mdl_copy::CS_RECEIVED, done);
+      if (late.size() > 0 && x.core_touched) begin
+        error($sformatf(
+              "port %0d: %s left after the recovery from a core reset", got.dst_port, x.brief()));
+      end else if (late.size() > 0 && late[0].optional) begin
+        error($sformatf(
+              "port %0d: %s: an either-way copy left after a later frame of its queue",
+              got.dst_port,
+              x.brief()
+              ));
+      end else if (late.size() > 0) begin
+        error($sformatf(
+              "port %0d: %s out of order (a later frame of its queue left first)",
+              got.dst_port,
+              x.brief()
+              ));
+        late[0].state = ita_mdl_copy::CS_RECEIVED;
+        if (x.touched) lost_touched--;
+        else if (x.state == ita_mdl_expect::ST_LOST) lost--;
+        else lost_copies--;
+        x.update_state();
+      end else if (done.size() > 0) begin
+        error($sformatf("port %0d: %s received twice", got.dst_port, x.brief()));
+      end else begin
+        error($sformatf("%s left on port %0d", x.brief(), got.dst_port));
+      end
       return;
     end
-    if (x.state == ita_mdl_expect::ST_LOST) begin
-      error($sformatf(
-            "port %0d: %s out of order (a later frame of its queue left first)",
-            got.dst_port,
-            x.brief()
-            ));
-      x.state = ita_mdl_expect::ST_RECEIVED;
-      if (x.touched) lost_touched--;
-      else lost--;
-      return;
+    // The copy whose bytes match, else the first one for the port (its difference reported).
+    // Copies of one frame to one port in different queues can have the same bytes (a mirror
+    // copy and the forwarded frame, a list entry and a mirror copy to the CPU port): the frame
+    // does not say its queue, so a matching copy at the head of its order list is taken first,
+    // and among several such the one in the higher queue (strict priority serves it first).
+    c   = cand[0];
+    why = c.compare(got);
+    begin
+      bit found;
+      found = 1'b0;
+      foreach (cand[i]) begin
+        int unsigned kk;
+        kk = okey(cand[i]);
+        if (cand[i].compare(
+                got
+            ) == "" && order_q[kk].size() > 0 && order_q[kk][0] == cand[i] &&
+                (!found || cand[i].queue > c.queue)) begin
+          c = cand[i];
+          why = "";
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        foreach (cand[i]) begin
+          if (cand[i].compare(got) == "") begin
+            c   = cand[i];
+            why = "";
+            break;
+          end
+        end
+      end
     end
-    if (got.dst_port != x.dst_port) begin
-      error($sformatf("%s left on port %0d", x.brief(), got.dst_port));
-      return;
-    end
-    why = x.compare(got);
     if (why != "" && tolerant) begin
       tolerated++;
       return;
     end
     if (why != "")
       error($sformatf(
-            "port %0d: %s: %s\ngot:\n%s\nexpected:\n%s",
+            "port %0d: %s: %s: %s\ngot:\n%s\nexpected:\n%s",
             got.dst_port,
             x.brief(),
+            c.brief(),
             why,
             got.hex(),
             hex_q(
-                x.exp_data
+                c.exp_data
             )
             ));
-    k = okey(x.dst_port, x.dst_queue, x.frm.src_port);
-    while (order_q[k].size() > 0 && order_q[k][0] != x) begin
-      ita_mdl_expect y;
+    k = okey(c);
+    while (order_q[k].size() > 0 && order_q[k][0] != c) begin
+      ita_mdl_copy y;
       y = order_q[k].pop_front();
       mark_lost(y, $sformatf("before %s", x.frm.brief()));
     end
     if (order_q[k].size() > 0) void'(order_q[k].pop_front());
-    x.state = ita_mdl_expect::ST_RECEIVED;
+    c.state   = ita_mdl_copy::CS_RECEIVED;
+    c.rx_seq  = seq;
+    c.t_first = got.t_first;
+    // Either-way: the same output may be a copy of both predictions.
+    if (c.optional) begin
+      foreach (cand[i]) begin
+        if (cand[i].alt_id != c.alt_id && cand[i].state == ita_mdl_copy::CS_PENDING &&
+            cand[i].compare(
+                got
+            ) == "") begin
+          unlist(cand[i]);
+          cand[i].state = ita_mdl_copy::CS_RECEIVED;
+          break;
+        end
+      end
+    end
+    if (!got_n.exists(t)) begin
+      got_n[t] = 0;
+      frames_received++;
+    end
+    got_n[t]++;
     received++;
+    x.update_state();
     if (got.t_first >= x.frm.t_first) begin
       longint unsigned l;
       l = got.t_first - x.frm.t_first;
       if (l < lat_min) lat_min = l;
       if (l > lat_max) lat_max = l;
     end
-    if (cov != null) cov.sample_queue(x, 1'b1);
+    if (cov != null) cov.sample_queue(c, 1'b1);
   endfunction
 
-  local function void mark_lost(ita_mdl_expect y, string where);
-    if (show_lost) $display("scoreboard: lost (%s): %s", where, y.brief());
-    y.state = ita_mdl_expect::ST_LOST;
-    if (y.touched) begin
-      lost_touched++;
+  local function void mark_lost(ita_mdl_copy y, string where);
+    ita_mdl_expect x;
+    x = y.parent;
+    if (show_lost) $display("scoreboard: lost (%s): %s: %s", where, x.brief(), y.brief());
+    y.state = ita_mdl_copy::CS_LOST;
+    x.update_state();
+    if (y.optional) return;
+    if (x.touched) begin
+      if (x.state == ita_mdl_expect::ST_LOST) lost_touched++;
       return;
     end
-    lost++;
-    if (!y.may_lose) error($sformatf("%s lost (%s)", y.brief(), where));
+    if (!y.may_lose) error($sformatf("%s: %s lost (%s)", x.brief(), y.brief(), where));
   endfunction
 
   static function string hex_q(const ref byte unsigned d[$]);
@@ -345,40 +493,110 @@ class ita_scoreboard;
     return s;
   endfunction
 
-  // Frames predicted to leave and not seen yet.
+  // Copies predicted to leave and not seen yet (either-way copies not counted).
   function longint unsigned pending();
     longint unsigned n;
     n = undecided.size();
-    foreach (order_q[k]) n += order_q[k].size();
+    foreach (order_q[k]) foreach (order_q[k][i]) if (!order_q[k][i].optional) n++;
     return n;
   endfunction
 
-  // Ends the run and builds the model's counters from the frames' final fates.
+  // The fate of an either-way frame: the prediction whose copies are exactly those received
+  // (less copies that may be lost).
+  local function void choose(ita_mdl_expect x);
+    int unsigned n;
+    n = got_n.exists(x.frm.id) ? got_n[x.frm.id] : 0;
+    for (int k = 0; k < 2; k++) begin
+      ita_mdl_expect y;
+      bit ok;
+      int unsigned r;
+      y  = (k == 0) ? x : x.alt;
+      ok = 1'b1;
+      r  = 0;
+      foreach (y.copies[i]) begin
+        if (y.copies[i].state == ita_mdl_copy::CS_RECEIVED) r++;
+        else if (y.copies[i].state != ita_mdl_copy::CS_DROPPED && !y.copies[i].may_lose) ok = 1'b0;
+      end
+      if (ok && r == n) begin
+        x.chosen = k;
+        if (k == 1) either_alt++;
+        foreach (y.copies[i]) y.copies[i].optional = 1'b0;
+        return;
+      end
+    end
+    x.chosen = 0;
+    error($sformatf("either-way %s: the %0d copies received match neither prediction", x.brief(), n
+          ));
+  endfunction
+
+  // Ends the run and builds the model's counters from the final fates.
   function void finish();
     foreach (order_q[k]) begin
       while (order_q[k].size() > 0) mark_lost(order_q[k].pop_front(), "never left");
     end
-    foreach (undecided[t]) mark_lost(undecided[t], "its lookups were never seen");
+    // A frame whose lookups were never seen never entered the pipeline (an ingress overflow
+    // took it): its copies were never placed, so they are marked lost here, else the loop
+    // below would find them pending and not count the frame among the frames lost whole.
+    foreach (undecided[t]) begin
+      undecided[t].state = ita_mdl_expect::ST_LOST;
+      foreach (undecided[t].copies[i]) undecided[t].copies[i].state = ita_mdl_copy::CS_LOST;
+      if (!undecided[t].may_lose)
+        error($sformatf("%s: its lookups were never seen", undecided[t].brief()));
+      else lost++;
+    end
     undecided.delete();
     mdl.cnt.clear();
     row_count.delete();
     trap_by_reason.delete();
+    copies_by_kind.delete();
+    lost        = 0;
+    lost_copies = 0;
+    lost_uc     = 0;
+    lost_rep    = 0;
+    lost_rep_n.delete();
+    copy_drops = 0;
     foreach (all[i]) begin
-      mdl.account(all[i]);
-      if (all[i].state inside {ita_mdl_expect::ST_RECEIVED, ita_mdl_expect::ST_DROPPED} &&
-          all[i].parsed) begin
-        if (!row_count.exists(all[i].rsv_row)) row_count[all[i].rsv_row] = 0;
-        row_count[all[i].rsv_row]++;
+      ita_mdl_expect x;
+      ita_mdl_expect y;
+      x = all[i];
+      if (x.alt != null && x.state != ita_mdl_expect::ST_DROPPED) choose(x);
+      y = (x.chosen == 1) ? x.alt : x;
+      x.update_state();
+      if (x.state == ita_mdl_expect::ST_LOST && !x.touched) begin
+        lost++;
+        if (y.replicated) begin
+          lost_rep++;
+          lost_rep_n.push_back(y.copies.size());
+        end else lost_uc++;
       end
-      if (all[i].state == ita_mdl_expect::ST_RECEIVED && all[i].dst_port == mdl.cfg.cpu_port) begin
-        if (!trap_by_reason.exists(all[i].desc.trap_reason))
-          trap_by_reason[all[i].desc.trap_reason] = 0;
-        trap_by_reason[all[i].desc.trap_reason]++;
+      if (x.state == ita_mdl_expect::ST_RECEIVED || x.state == ita_mdl_expect::ST_DROPPED) begin
+        foreach (y.copies[j]) begin
+          ita_mdl_copy c;
+          c = y.copies[j];
+          if (c.state == ita_mdl_copy::CS_LOST && !x.touched) lost_copies++;
+          if (c.state == ita_mdl_copy::CS_DROPPED) copy_drops++;
+          if (c.state == ita_mdl_copy::CS_RECEIVED) begin
+            if (!copies_by_kind.exists(c.kind)) copies_by_kind[c.kind] = 0;
+            copies_by_kind[c.kind]++;
+          end
+          if (c.state == ita_mdl_copy::CS_RECEIVED && c.port == mdl.cfg.cpu_port) begin
+            int unsigned r;
+            r = (c.kind == ita_mdl_copy::CK_CPU) ? ita_pkg::TRAP_COPY : x.desc.trap_reason;
+            if (!trap_by_reason.exists(r)) trap_by_reason[r] = 0;
+            trap_by_reason[r]++;
+          end
+        end
       end
-      if (all[i].state == ita_mdl_expect::ST_DROPPED) begin
-        if (!drop_by_reason.exists(all[i].reason)) drop_by_reason[all[i].reason] = 0;
-        drop_by_reason[all[i].reason]++;
-        if (cov != null) cov.sample_drop(all[i]);
+      mdl.account(x);
+      if (x.parsed && x.state inside {ita_mdl_expect::ST_RECEIVED, ita_mdl_expect::ST_DROPPED})
+      begin
+        if (!row_count.exists(x.rsv_row)) row_count[x.rsv_row] = 0;
+        row_count[x.rsv_row]++;
+      end
+      if (x.state == ita_mdl_expect::ST_DROPPED && !x.delivered()) begin
+        if (!drop_by_reason.exists(x.reason)) drop_by_reason[x.reason] = 0;
+        drop_by_reason[x.reason]++;
+        if (cov != null) cov.sample_drop(x);
       end
     end
   endfunction
@@ -387,13 +605,15 @@ class ita_scoreboard;
   // model's counters. Deterministic reasons: the switch's count equals the model's, less the
   // frames an untimed drop took first; untimed reasons: their sum equals the frames lost plus
   // those taken. Returns the number of mismatches.
-  function int unsigned check_counters(ita_mdl_counters dut, bit strict);
+  function int unsigned check_counters(ita_mdl_counters dut, bit strict, bit mc = 1'b0);
     int unsigned bad;
     longint unsigned taken;
+    longint unsigned taken_txd;  // copies predicted dropped at the dispatcher, taken earlier
     longint unsigned untimed_sum;
     longint unsigned rx_deficit;
     bad = 0;
     taken = 0;
+    taken_txd = 0;
     untimed_sum = 0;
     for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) begin
       ita_pkg::drop_reason_e re;
@@ -428,17 +648,32 @@ class ita_scoreboard;
               mdl.cnt.drop[r].bytes
               ));
       end
-      if (dut.drop[r].pkts <= mdl.cnt.drop[r].pkts)
-        taken += mdl.cnt.drop[r].pkts - dut.drop[r].pkts;
+      if (dut.drop[r].pkts <= mdl.cnt.drop[r].pkts) begin
+        if (re == ita_pkg::DROP_TX_DISABLED) taken_txd += mdl.cnt.drop[r].pkts - dut.drop[r].pkts;
+        else taken += mdl.cnt.drop[r].pkts - dut.drop[r].pkts;
+      end
     end
-    if (untimed_sum != lost + taken || (strict && untimed_sum != 0)) begin
-      bad++;
-      error($sformatf(
-            "untimed drops counted %0d, frames lost %0d, predicted drops taken by them %0d",
-            untimed_sum,
-            lost,
-            taken
-            ));
+    // Frames lost whole: a unicast frame by one untimed drop of the drop-reason table; a
+    // replicated frame either before the replicator (one drop there) or by the admission of
+    // each of its copies (its n copies in the replicator's table, mc). Copies lost from frames
+    // of which other copies left: the replicator's table.
+    begin
+      longint unsigned a;
+      a = (untimed_sum >= lost_uc + taken) ? untimed_sum - lost_uc - taken : 0;
+      if (untimed_sum < lost_uc + taken || a > lost_rep + taken_txd ||
+          (strict && untimed_sum != 0)) begin
+        bad++;
+        error($sformatf(
+              "untimed drops counted %0d; %s %0d, replicated frames lost %0d, %s %0d",
+              untimed_sum,
+              "unicast frames lost",
+              lost_uc,
+              lost_rep,
+              "predicted drops taken by them",
+              taken
+              ));
+      end
+      if (mc) bad += check_mc(dut, (a > lost_rep) ? lost_rep : a, strict, taken_txd);
     end
     // Receive counters: an ingress overflow takes a frame before it is counted as received.
     rx_deficit = 0;
@@ -485,10 +720,15 @@ class ita_scoreboard;
             dut.drop[ita_pkg::DROP_ING_OVERFLOW].pkts
             ));
     end
-    // Queue counters: every lost frame is lost before its enqueue.
+    // Queue counters: every lost frame is lost before its enqueue; a copy predicted dropped at
+    // the dispatcher may have been taken before its enqueue in a lossy run (enq_opt).
     for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) begin
-      if (dut.enq[q].pkts != mdl.cnt.enq[q].pkts || dut.enq[q].bytes != mdl.cnt.enq[q].bytes ||
-          dut.deq[q].pkts != mdl.cnt.deq[q].pkts || dut.deq[q].bytes != mdl.cnt.deq[q].bytes) begin
+      ita_mdl_counters::cnt_t o;
+      o = mdl.cnt.enq_opt[q];
+      if (dut.enq[q].pkts > mdl.cnt.enq[q].pkts || dut.enq[q].pkts + o.pkts < mdl.cnt.enq[q].pkts ||
+          dut.deq[q].pkts != dut.enq[q].pkts || dut.deq[q].bytes != dut.enq[q].bytes ||
+          (o.pkts == 0 && (dut.enq[q].bytes != mdl.cnt.enq[q].bytes ||
+                           dut.enq[q].pkts != mdl.cnt.enq[q].pkts))) begin
         bad++;
         error($sformatf(
               "queue %0d: switch enq %0d/%0d deq %0d/%0d, model enq %0d/%0d deq %0d/%0d",
@@ -504,7 +744,7 @@ class ita_scoreboard;
               ));
       end
     end
-    // Queue drops: the drops of forwarded frames charged to their destination queue
+    // Queue drops: the drops of unicast frames charged to their destination queue
     // (admission, buffer exhausted, no descriptor).
     begin
       longint unsigned qd;
@@ -513,10 +753,94 @@ class ita_scoreboard;
       for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) qd += dut.qdrop[q].pkts;
       qr = dut.drop[ita_pkg::DROP_ADMISSION].pkts + dut.drop[ita_pkg::DROP_BUF_EXHAUSTED].pkts +
           dut.drop[ita_pkg::DROP_NO_DESCRIPTOR].pkts;
-      if (qd != qr) begin
+      // An exhausted replicated frame has no single queue and is not charged to one (the
+      // buffer manager chapter): at most lost_rep of the drops are not in a queue counter.
+      if (qd > qr || qd + lost_rep < qr) begin
         bad++;
-        error($sformatf("queue drop counters sum to %0d, queue-charged drops %0d", qd, qr));
+        error($sformatf(
+              "queue drop counters sum to %0d, queue-charged drops %0d, %s %0d",
+              qd,
+              qr,
+              "replicated frames lost whole",
+              lost_rep
+              ));
       end
+    end
+    return bad;
+  endfunction
+
+  // The replicator's counters (with mc reads): copies enqueued per queue equal the model's; the
+  // copy drops of untimed reasons (admission, no descriptor) are the copies lost plus the
+  // copies of the replicated frames lost whole that a frames did not take before the
+  // replicator (a of them, from the drop-reason table); their per-queue counts sum to them;
+  // DROP_EMPTY_GROUP (no copy requested) equals the model's.
+  local function int unsigned check_mc(ita_mdl_counters dut, longint unsigned a, bit strict,
+                                       longint unsigned taken_txd);
+    int unsigned bad;
+    longint unsigned m;
+    longint unsigned qd;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned all_n;
+    int unsigned sorted[$];
+    bad = 0;
+    for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) begin
+      if (dut.mc_copy[q].pkts != mdl.cnt.mc_copy[q].pkts ||
+          dut.mc_copy[q].bytes != mdl.cnt.mc_copy[q].bytes) begin
+        bad++;
+        error($sformatf(
+              "replicator copies of queue %0d: switch %0d/%0d, model %0d/%0d",
+              q,
+              dut.mc_copy[q].pkts,
+              dut.mc_copy[q].bytes,
+              mdl.cnt.mc_copy[q].pkts,
+              mdl.cnt.mc_copy[q].bytes
+              ));
+      end
+    end
+    for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+      if (untimed(ita_pkg::drop_reason_e'(r))) continue;
+      if (dut.mc_drop[r].pkts != mdl.cnt.mc_drop[r].pkts ||
+          dut.mc_drop[r].bytes != mdl.cnt.mc_drop[r].bytes) begin
+        bad++;
+        error($sformatf(
+              "replicator drops of reason %0d: switch %0d/%0d, model %0d/%0d",
+              r,
+              dut.mc_drop[r].pkts,
+              dut.mc_drop[r].bytes,
+              mdl.cnt.mc_drop[r].pkts,
+              mdl.cnt.mc_drop[r].bytes
+              ));
+      end
+    end
+    m  = dut.mc_drop[ita_pkg::DROP_ADMISSION].pkts + dut.mc_drop[ita_pkg::DROP_NO_DESCRIPTOR].pkts;
+    qd = 0;
+    for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) qd += dut.mc_qdrop[q].pkts;
+    if (qd != m) begin
+      bad++;
+      error($sformatf("replicator queue drops sum to %0d, copy drops by untimed reasons %0d", qd, m
+            ));
+    end
+    sorted = lost_rep_n;
+    sorted.sort();
+    all_n = 0;
+    foreach (sorted[i]) all_n += sorted[i];
+    lo = all_n;
+    hi = all_n;
+    for (int unsigned i = 0; i < a && i < sorted.size(); i++) begin
+      lo -= sorted[sorted.size()-1-i];
+      hi -= sorted[i];
+    end
+    if (m < lost_copies + lo || m > lost_copies + hi + taken_txd || (strict && m != 0)) begin
+      bad++;
+      error($sformatf(
+            "replicator copy drops %0d: copies lost %0d, %s %0d to %0d",
+            m,
+            lost_copies,
+            "copies of the replicated frames lost whole",
+            lo,
+            hi
+            ));
     end
     return bad;
   endfunction
@@ -524,14 +848,31 @@ class ita_scoreboard;
   function string summary();
     string s;
     s = $sformatf(
-        "%0d predicted, %0d received, %0d predicted drops, %0d lost, %0d tolerated, %0d errors",
+        "%0d predicted, %0d copies received (%0d frames), %0d predicted drops",
         all.size(),
         received,
-        predicted_drops,
-        lost,
-        tolerated,
-        errors
+        frames_received,
+        predicted_drops
     );
+    s = {
+      s,
+      $sformatf(
+          ", %0d copies dropped as predicted, %0d either-way (%0d the alternative)",
+          copy_drops,
+          either_total,
+          either_alt
+      )
+    };
+    s = {
+      s,
+      $sformatf(
+          ", %0d lost, %0d copies lost, %0d tolerated, %0d errors",
+          lost,
+          lost_copies,
+          tolerated,
+          errors
+      )
+    };
     if (deferred_total != 0)
       s = {s, $sformatf("; %0d deferred decisions, %0d changed", deferred_total, deferred_changed)};
     if (touched_total != 0 || withdrawn != 0)

@@ -36,6 +36,10 @@ class ita_seq_unicast;
   bit [47:0] dyn_macs[$];  // stations whose entries are written under traffic
   int unsigned dyn_pct;  // share of the frames to a host that go to one of them instead
   int unsigned len_cap;  // largest frame drawn, 0 = the port's maximum (not oversize frames)
+  // Further destinations (the multicast runs' entries with mirror and copy flags): extra_pct
+  // per cent of the frames go to one of them instead of the mix above
+  bit [47:0] extra_da[$];
+  int unsigned extra_pct;
   int unsigned errors;
 
   function new(ita_env e, ita_bridge_setup b);
@@ -51,6 +55,7 @@ class ita_seq_unicast;
     beyond_pct     = 2;
     dyn_pct        = 0;
     len_cap        = 0;
+    extra_pct      = 0;
     errors         = 0;
   endfunction
 
@@ -147,6 +152,8 @@ class ita_seq_unicast;
       else if (k < 930) da = ita_bridge_setup::MAC_GROUP;
       else if (k < 945) da = ita_bridge_setup::MAC_CPU;
       else da = ita_bridge_setup::ROUTER_MAC;
+      if (extra_da.size() > 0 && $urandom_range(99) < extra_pct)
+        da = extra_da[$urandom_range(extra_da.size()-1)];
       sa = ($urandom_range(99) < 2) ? ita_bridge_setup::MAC_SRC_DISCARD :
           ita_bridge_setup::host_mac(src, $urandom_range(bs.hosts_per_port - 1));
       hs.da = da;

@@ -11,18 +11,32 @@
 // the model cannot know (ingress overflow, admission, buffer exhaustion, no descriptor) are
 // marked may_lose and reconciled with the switch's drop counters by the scoreboard.
 class ita_mdl_switch;
-  ita_mdl_cfg      cfg;
-  ita_mdl_tables   tbl;
-  ita_mdl_resolver rsv;
-  ita_mdl_counters cnt;
+  ita_mdl_cfg        cfg;
+  ita_mdl_tables     tbl;
+  ita_mdl_resolver   rsv;
+  ita_mdl_counters   cnt;
+  ita_mdl_replicator rep;
+  ita_mdl_editor     ped;
+  ita_mdl_learn      learn;
+  // The view of a deferred prediction is this many cycles after its lookups (the exact-match
+  // chapter: a lookup sees the writes executed up to two cycles after it is presented).
+  localparam longint unsigned VIEW_AFTER_LKP = 2;
+  // A frame with an error mark is dropped at its end by the buffer manager, but its lookups
+  // were made: its source lookup makes a learn event all the same (the exact-match chapter
+  // learns from every lookup with learning enabled).
+  bit learn_errored;
   // Drops the model cannot time are possible in this run (random back-pressure, bursts).
-  bit              lossy;
+  bit lossy;
 
   function new(ita_cfg_pkg::cfg_t c);
-    cfg   = new(c);
-    tbl   = new(cfg);
-    rsv   = new(cfg, tbl);
-    cnt   = new(cfg);
+    cfg = new(c);
+    tbl = new(cfg);
+    rsv = new(cfg, tbl);
+    cnt = new(cfg);
+    rep = new(cfg, tbl);
+    ped = new(cfg, tbl);
+    learn = new(cfg, tbl);
+    learn_errored = 1'b1;
     lossy = 1'b1;
   endfunction
 
@@ -85,29 +99,57 @@ class ita_mdl_switch;
     if (trunc) return core_drop(x, ita_pkg::DROP_OVERSIZE);
     if (f.mac_err) return core_drop(x, ita_pkg::DROP_MAC_ERROR);
     if (x.desc.action == ita_pkg::ACT_DROP) return core_drop(x, x.desc.drop_reason);
-    if (x.desc.action == ita_pkg::ACT_GROUP) return core_drop(x, ita_pkg::DROP_EMPTY_GROUP);
-    x.dst_port = x.desc.dst_port;
-    x.dst_queue = x.desc.dst_queue;
-    x.qid = cfg.qid(x.dst_port, x.dst_queue);
-    // Dispatcher
-    if (!tbl.tx_en[x.dst_port]) begin
-      x.reason = ita_pkg::DROP_TX_DISABLED;
-      x.drop_class = ita_mdl_expect::DCLS_CORE;
-      return x;
-    end
-    build_egress(x);
+    make_copies(x);
     return x;
   endfunction
 
   // The prediction for the MAC table as the frame's lookups see it when their view is cycle c
   // (every logged MAC write executed at or before c, see ita_mdl_tables).
+  // Where a table write of uncertain cycle (a learn insert, an age-out, a route commit) may or
+  // may not be seen, the frame is predicted either way: the prediction for every such write
+  // seen, with alt the one for none seen (ita_mdl_expect). Learning: the frame's learn event
+  // and its source hit are taken into the learn model here (predictions are made in lookup
+  // order), once.
   function ita_mdl_expect predict_at(ita_frame f, longint unsigned c);
     ita_mdl_expect x;
-    tbl.view_en    = 1'b1;
-    tbl.view_cycle = c;
-    x              = predict(f);
-    tbl.view_en    = 1'b0;
+    ita_mdl_expect y;
+    learn.age(c);
+    tbl.view_en        = 1'b1;
+    tbl.view_cycle     = c;
+    tbl.view_pick      = 1'b0;
+    tbl.view_uncertain = 1'b0;
+    x                  = predict(f);
+    if (x.parsed && rsv.sa_lkp) begin
+      bit [59:0] k;
+      k = ita_mdl_tables::mac_key(rsv.vid_seen, x.pr.mac_sa);
+      if (rsv.sa_hit && rsv.learn) learn.hit(k, c - VIEW_AFTER_LKP);
+      if (learn.is_event(rsv.learn, x.pr.mac_sa, rsv.sa_hit, rsv.sa_e, x.desc.src_port)) begin
+        x.learn_evt = 1'b1;
+        if (!(x.reason inside {ita_pkg::DROP_OVERSIZE, ita_pkg::DROP_MAC_ERROR}) || learn_errored)
+          learn.event_(rsv.vid_seen, x.pr.mac_sa, x.desc.src_port, c - VIEW_AFTER_LKP);
+      end
+    end
+    if (tbl.view_uncertain) begin
+      tbl.view_pick = 1'b1;
+      y = predict(f);
+      if (!same_fate(x, y)) x.alt = y;
+    end
+    tbl.view_en   = 1'b0;
+    tbl.view_pick = 1'b0;
     return x;
+  endfunction
+
+  // Two predictions of a frame with the same fate: the same drop, or the same copies.
+  static function bit same_fate(ita_mdl_expect a, ita_mdl_expect b);
+    if (a.reason != b.reason || a.copies.size() != b.copies.size()) return 1'b0;
+    foreach (a.copies[i]) begin
+      string m;
+      if (a.copies[i].port != b.copies[i].port || a.copies[i].queue != b.copies[i].queue ||
+          a.copies[i].reason != b.copies[i].reason || a.copies[i].mc != b.copies[i].mc)
+        return 1'b0;
+      if (a.copies[i].exp_data != b.copies[i].exp_data) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   local function ita_mdl_expect ing_drop(ita_mdl_expect x, ita_pkg::drop_reason_e r);
@@ -125,52 +167,103 @@ class ita_mdl_switch;
     return x;
   endfunction
 
-  // Egress bytes: the frame unchanged (bridged), with the trap header in front for the CPU
-  // port. Bytes 8-11 of the trap header (the ingress timestamp) are not predicted.
-  function void build_egress(ita_mdl_expect x);
-    x.exp_data.delete();
-    x.cmp_skip.delete();
-    if (x.desc.rw.trap_hdr) begin
-      byte unsigned h[16];
-      foreach (h[i]) h[i] = 8'd0;
-      h[0] = 8'(x.desc.trap_reason);
-      h[1] = 8'(x.desc.src_port);
-      h[2] = 8'(x.rx_len >> 8);
-      h[3] = 8'(x.rx_len);
-      h[4] = 8'(x.frm.trace_id >> 8);
-      h[5] = 8'(x.frm.trace_id);
-      h[6] = 8'(int'(x.desc.drop_reason) >> 8);
-      h[7] = 8'(x.desc.drop_reason);
-      foreach (h[i]) begin
-        x.exp_data.push_back(h[i]);
-        x.cmp_skip.push_back(i >= 8 && i < 12);
-      end
+  // The copies of a forwarded frame: the unicast destination, or one copy per entry of the
+  // group's replication list (ita_mdl_replicator), then the mirror copy and the copy to the
+  // CPU port (the multicast replicator chapter's copy table); a replicated frame none of whose
+  // candidates is a copy request is counted once by the replicator (DROP_EMPTY_GROUP); the
+  // transmit-enable check of the dispatcher per copy; the egress bytes of each copy.
+  function void make_copies(ita_mdl_expect x);
+    ita_mdl_copy c;
+    x.replicated = (x.desc.action == ita_pkg::ACT_GROUP) || x.desc.mirror || x.desc.copy_cpu;
+    if (x.desc.action == ita_pkg::ACT_FORWARD) begin
+      c = x.add_copy(
+          ita_mdl_copy::CK_UNICAST,
+          x.desc.dst_port,
+          x.desc.dst_queue,
+          cfg.qid(
+              x.desc.dst_port, x.desc.dst_queue)
+      );
+      c.mc = x.replicated;
+      c.rw = x.desc.rw;
+      c.trap_reason = (x.desc.trap_reason == ita_pkg::TRAP_COPY) ? ita_pkg::TRAP_NONE :
+          x.desc.trap_reason;
+      c.drop_reason = x.desc.drop_reason;
+    end else begin
+      rep.group_copies(x);
     end
-    for (int unsigned i = 0; i < x.rx_len; i++) begin
-      x.exp_data.push_back(x.frm.data[i]);
-      x.cmp_skip.push_back(1'b0);
+    if (x.desc.mirror) begin
+      c = x.add_copy(
+          ita_mdl_copy::CK_MIRROR,
+          x.desc.mir_port,
+          x.desc.mir_queue,
+          cfg.qid(
+              x.desc.mir_port, x.desc.mir_queue)
+      );
+      c.mc = 1'b1;
+      c.rw = '0;
+      c.rw.trap_hdr = (int'(x.desc.mir_port) == cfg.cpu_port);
+    end
+    if (x.desc.copy_cpu) begin
+      c = x.add_copy(
+          ita_mdl_copy::CK_CPU,
+          cfg.cpu_port,
+          x.desc.dst_queue,
+          cfg.qid(
+              cfg.cpu_port, x.desc.dst_queue)
+      );
+      c.mc = 1'b1;
+      c.rw = '0;
+      c.rw.trap_hdr = 1'b1;
+      c.trap_reason = x.desc.trap_reason;
+    end
+    if (x.copies.size() == 0) begin
+      x.reason = ita_pkg::DROP_EMPTY_GROUP;
+      x.drop_class = ita_mdl_expect::DCLS_MC;
+      return;
+    end
+    foreach (x.copies[i]) begin
+      c = x.copies[i];
+      c.may_lose = x.may_lose;
+      // Dispatcher: transmit disabled drops the copy after its dequeue (the CPU port is
+      // always enabled).
+      if (c.port != cfg.cpu_port && !tbl.tx_en[c.port]) c.reason = ita_pkg::DROP_TX_DISABLED;
+      ped.egress_bytes(x, c);
     end
   endfunction
 
-  // Adds the counts of a frame whose fate is known. A lost frame (an untimed drop took it)
-  // is counted as received here; the scoreboard reconciles the difference with the switch's
-  // ingress overflow count.
+  // Adds the counts of a frame whose fate is known. A lost frame (an untimed drop took it
+  // whole) is counted as received here; the scoreboard reconciles the difference with the
+  // switch's ingress overflow count. Copies count one by one: enqueue and dequeue at their
+  // queue (a replicated copy also as a copy enqueued by the replicator), transmit at their
+  // port (a copy dropped at the dispatcher: its drop reason).
   function void account(ita_mdl_expect x);
     if (x.rx_counted) cnt.add_rx(x.frm.src_port, x.rx_len);
     if (x.state == ita_mdl_expect::ST_LOST) return;
     if (x.reason != ita_pkg::DROP_NONE) begin
-      cnt.add_drop(x.reason,
-                   x.drop_class == ita_mdl_expect::DCLS_ING ? x.frm.data.size() : x.rx_len);
-      if (x.reason == ita_pkg::DROP_TX_DISABLED) begin
-        cnt.add_enq(x.qid, x.rx_len);
-        cnt.add_deq(x.qid, x.rx_len);
-      end
+      if (x.drop_class == ita_mdl_expect::DCLS_MC) cnt.add_mc_drop(x.reason, x.rx_len);
+      else
+        cnt.add_drop(x.reason,
+                     x.drop_class == ita_mdl_expect::DCLS_ING ? x.frm.data.size() : x.rx_len);
       return;
     end
-    if (x.state == ita_mdl_expect::ST_RECEIVED) begin
-      cnt.add_enq(x.qid, x.rx_len);
-      cnt.add_deq(x.qid, x.rx_len);
-      cnt.add_tx(x.dst_port, x.exp_data.size());
+    account_copies(x.chosen == 1 ? x.alt : x);
+  endfunction
+
+  local function void account_copies(ita_mdl_expect y);
+    foreach (y.copies[i]) begin
+      ita_mdl_copy c;
+      c = y.copies[i];
+      if (!(c.state inside {ita_mdl_copy::CS_DROPPED, ita_mdl_copy::CS_RECEIVED})) continue;
+      cnt.add_enq(c.qid, y.rx_len);
+      cnt.add_deq(c.qid, y.rx_len);
+      if (c.mc) cnt.add_mc_copy(c.qid, y.rx_len);
+      if (c.state == ita_mdl_copy::CS_DROPPED) begin
+        cnt.add_drop(c.reason, y.rx_len);
+        if (c.may_lose) begin
+          cnt.enq_opt[c.qid].pkts += 1;
+          cnt.enq_opt[c.qid].bytes += y.rx_len;
+        end
+      end else cnt.add_tx(c.port, c.exp_data.size());
     end
   endfunction
 endclass : ita_mdl_switch

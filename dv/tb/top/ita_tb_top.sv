@@ -262,6 +262,61 @@ module ita_tb_top;
         x = new(CFG);
         t = x;
       end
+      "routed": begin
+        ita_test_routed x;
+        x = new(CFG);
+        t = x;
+      end
+      "route_change": begin
+        ita_test_route_change x;
+        x = new(CFG);
+        t = x;
+      end
+      "driver": begin
+        ita_test_driver x;
+        x = new(CFG);
+        t = x;
+      end
+      "mc_random": begin
+        ita_test_mc_random x;
+        x = new(CFG);
+        t = x;
+      end
+      "edits": begin
+        ita_test_edits x;
+        x = new(CFG);
+        t = x;
+      end
+      "learning": begin
+        ita_test_learning x;
+        x = new(CFG);
+        t = x;
+      end
+      "counters": begin
+        ita_test_counters x;
+        x = new(CFG);
+        t = x;
+      end
+      "mc_target": begin
+        ita_test_mc_target x;
+        x = new(CFG);
+        t = x;
+      end
+      "incast": begin
+        ita_test_incast x;
+        x = new(CFG);
+        t = x;
+      end
+      "dwrr": begin
+        ita_test_dwrr x;
+        x = new(CFG);
+        t = x;
+      end
+      "shaper": begin
+        ita_test_shaper x;
+        x = new(CFG);
+        t = x;
+      end
       default: begin
         $error("unknown test %s", name);
         $display("TEST FAILED: unknown test");

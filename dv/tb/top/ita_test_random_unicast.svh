@@ -11,8 +11,12 @@
 // Phase A (a tenth of the frames): receive disabled on port 0, transmit disabled on port 1;
 // drained; phase B: every port enabled, and about inj_pct (3) per cent of the frames come
 // from the CPU inject port (pipeline and directed modes, ita_seq_unicast::gen_inject). The
-// last MAC port has the ingress mirror flag (its forwarded frames end in the replication
-// drop) and sends 4% of the frames. At the end every drop reason, trap reason and precedence
+// last MAC port has the ingress mirror flag (each frame it forwards also leaves as an
+// unedited mirror copy on the configuration's mirror port and queue, port 0 queue 0 after
+// reset) and sends 4% of the frames. No route and no group is written: routed frames are
+// dropped with DROP_NO_ROUTE (the no-route trap bit is clear), floods and the group entry
+// find empty groups (DROP_EMPTY_GROUP); the routing and multicast runs cover those paths.
+// At the end every drop reason, trap reason and precedence
 // row of the resolver that the release can produce must have been reached by frames whose
 // fate was confirmed (received, or dropped as the counters confirm), as the model counts
 // them ("reached ..." lines).
@@ -113,14 +117,14 @@ class ita_test_random_unicast extends ita_test_base;
         ita_mdl_resolver::ROW_VLAN_FILTER,
         ita_mdl_resolver::ROW_SRC_DISCARD,
         ita_mdl_resolver::ROW_RESERVED_MC,
-        ita_mdl_resolver::ROW_ROUTED,
+        ita_mdl_resolver::ROW_NO_ROUTE,
         ita_mdl_resolver::ROW_ROUTER_MAC,
         ita_mdl_resolver::ROW_DISCARD_ENTRY,
         ita_mdl_resolver::ROW_TRAP_ENTRY,
         ita_mdl_resolver::ROW_SAME_PORT,
         ita_mdl_resolver::ROW_FORWARD,
-        ita_mdl_resolver::ROW_GROUP,
-        ita_mdl_resolver::ROW_FLOOD,
+        ita_mdl_resolver::ROW_EMPTY_GROUP,
+        ita_mdl_resolver::ROW_EMPTY_FLOOD,
         ita_mdl_resolver::ROW_MIRROR,
         ita_mdl_resolver::ROW_FORWARD_CPU
     };

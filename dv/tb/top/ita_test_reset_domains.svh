@@ -121,8 +121,16 @@ class ita_test_reset_domains extends ita_test_base;
     foreach (env.sb.all[i]) begin
       ita_mdl_expect x;
       x = env.sb.all[i];
-      if (x.state != ita_mdl_expect::ST_PENDING || x.dst_port != q) continue;
-      if (env.core_mon.ef_start_of.exists(x.frm.tag())) touch(x, 1'b0);
+      if (x.state != ita_mdl_expect::ST_PENDING) continue;
+      foreach (x.copies[j]) begin
+        if (x.copies[j].port == q && x.copies[j].state == ita_mdl_copy::CS_PENDING &&
+            env.core_mon.ef_start_of.exists(
+                x.frm.tag()
+            )) begin
+          touch(x, 1'b0);
+          break;
+        end
+      end
     end
   endfunction
 
