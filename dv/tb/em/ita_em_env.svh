@@ -1,19 +1,31 @@
-// ita_em_env: cycle engine of the EM testbench. It drives ita_em (lookups, table access as
-// CTL, maintenance writes, reset), samples every output once per cycle and checks it against
-// ita_em_model and the rules of the specification chapter "Exact-match engine".
+// ita_em_env: cycle engine of the EM testbench. It drives ita_em (lookups with their ingress
+// port, table access as CTL, reset), samples every output once per cycle and checks it
+// against ita_em_model and the rules of the specification chapter "Exact-match engine",
+// including its learning, learn-notify and aging sections.
 //
 // Timing: tick() waits for the falling clock edge of cycle n, reads the outputs of cycle n
 // (registered, or combinational from state only) and drives the inputs of cycle n, which the
 // engine samples at the next rising edge. With that numbering (chapter "Pipeline and
-// latency", "Ordering and read-after-write forwarding", "Table access"):
+// latency", "Read-after-write forwarding", "Table access", "Maintenance slots"):
 //   lookup presented in n            -> o_res_vld and results in n + 4;
-//   table-access write requested in r -> executed in r + 1, answered in r + 3;
-//   CAM read requested in r          -> served in r + 1, answered in r + 3;
+//   table-access write requested in r -> executed in c >= r + 1 (r + 1 while no maintenance
+//                                       slot can be in flight), answered in c + 2;
+//   CAM, TBL_EM_CFG, TBL_EM_LEARNQ read requested in r -> served in r + 1, answered r + 3;
 //   bucket read requested in r       -> served in the first c >= r + 1 whose stage R holds no
-//                                       lookup (no lookup presented in c - 1), answered c + 2;
-//   maintenance write taken in n     -> executed in n;
+//                                       lookup (no lookup presented in c - 1) nor slot;
 //   source hit of the lookup in t    -> hit bit set in t + 3 (stage S);
+//   learn event of the lookup in t   -> admitted to the learn queue (or dropped) in t + 4;
+//   maintenance slot presented in t  -> hit-bit write in t + 3, entry write in t + 4, event
+//                                       and interrupt pulse in t + 5;
 //   lookup in t sees the writes executed up to t + 2; a read served in c those up to c - 1.
+// The engine picks the cycle of each maintenance slot itself (an idle lookup slot), so the
+// bench learns it from the slot's event (t = event cycle - 5) and then decides from its own
+// model what the slot must have done (which queue entry, which way, which event). An aging
+// visit that only clears a hit bit makes no event: while aging has been on since the last
+// reset, hit bits read through table access are not compared and an age-out is attributed
+// to the next dynamic entry in sweep order that no source lookup has hit for a sweep time.
+// Everything that depends on a cycle the bench learns later (learn-queue admissions, the
+// queue's fill, learn-queue reads) is decided five cycles late, in cycle order.
 // The bench honours o_ta_stall: a pulse seen in cycle n leaves the lookup slot of cycle
 // n + stall_delay idle (unless `deaf` is set, to see the repeated stall).
 class ita_em_env;
@@ -27,6 +39,7 @@ class ita_em_env;
 
   longint n = 0;  // current cycle
   int unsigned errors = 0;
+  bit trace = 1'b0;  // +em_trace: one line per maintenance slot
 
   // Reset and init sweep
   bit rst_req = 1'b1;
@@ -73,34 +86,56 @@ class ita_em_env;
   ita_em_ta_op ta_dropped[$];
   longint ta_last_rsp = -10;
   logic [3:0] ta_tag = 4'h0;
-  bit ta_wr_exec = 1'b0;  // an accepted table-access write executes now
-  longint rdy_low_held[$];  // maintenance ready low while a held write waited
 
-  // Maintenance writes
-  mnt_op_t mnt_q[$];
-  bit mnt_hold = 1'b0;
-  longint mnt_taken[$];  // cycles maintenance writes were taken (executed); tests clear it
-  int unsigned mnt_pct = 100;
-
-  // Maintenance reads and hit-bit writes (the later learning and aging engines' ports)
-  mnt_op_t mrd_q[$];  // reads: tbl and idx used
-  bit mrd_hold = 1'b0;  // a read is offered and not yet taken
-  longint mrd_start = -1;  // cycle the offered read was first presented
-  bit mrd_wait_prev = 1'b0;  // offered and not taken in the previous cycle
-  bit mrd_deaf = 1'b0;  // stalls were ignored while it waited
-  int unsigned mrd_stalls = 0;
-  longint mrd_last_stall = -1;
-  bit mrd_nostall_reported = 1'b0;
-  mnt_op_t mrd_fly[$];  // taken reads: not_before holds the cycle taken
-  mnt_op_t mhit_q[$];  // hit-bit writes: e.valid holds the value written
-  bit mhit_hold = 1'b0;
-  int unsigned n_mrd = 0;
-  int unsigned n_mrd_stalls = 0;
-  int unsigned n_mrd_hit1 = 0;
-  int unsigned n_mrd_waited = 0;
-  int unsigned max_mrd_lat = 0;
-  int unsigned n_mhit = 0;
-  int unsigned n_mhit_held = 0;  // hit-bit writes that waited for ready
+  // Learning and aging: the configuration table as executed, the learn queue as the chapter
+  // defines it, what the engine put out (events, interrupts) by cycle.
+  typedef struct {
+    longint      cyc;
+    int unsigned mode;
+    bit          age_en;
+    bit          age_ntf;
+    int unsigned gap;
+    int unsigned period;
+    int unsigned ntf;
+  } cfg_rec_t;
+  typedef struct {
+    em_key_t key;
+    port_t   port;
+    bit      move;
+    longint  push;
+  } lq_ent_t;
+  cfg_rec_t cfg_hist[$];
+  int unsigned lq_depth;
+  lq_ent_t lq[$];
+  longint gap_next = 0;  // first cycle a learn event may be admitted (rate limit)
+  cnt_evt_t evt_at[longint];
+  bit irq_fail_at[longint];
+  bit irq_ntf_at[longint];
+  bit irq_age_at[longint];
+  ita_em_ta_op lq_rd_at[longint];  // learn-queue reads by the cycle they are served in
+  ita_em_ta_op cfg_rd_at[longint];  // TBL_EM_CFG reads likewise (LQ_FILL)
+  longint pop_cyc = -10;  // last cycle the model queue was popped
+  longint last_slot = -10;  // last maintenance slot known from an event
+  longint slots[$];  // maintenance slots known from their events (recent)
+  bit maint_ever = 1'b0;  // learning in hardware mode or aging on since reset
+  longint last_maint = -100;  // last cycle a maintenance slot could have been issued in
+  bit aging_ever = 1'b0;
+  int unsigned age_pos = 0;  // next entry of the sweep order after the last age-out
+  int unsigned lq_ev_pending = 0;  // learn events of lookups not yet admitted or dropped
+  longint lq_last_push = -100;
+  port_t port_of[em_key_t];  // a test's fixed ingress port of a source key
+  int unsigned n_evt[8];  // events by em_evt_e
+  int unsigned n_learn_ev = 0;  // learn events made by lookups (model)
+  int unsigned n_admit = 0;
+  int unsigned n_drop_gap = 0;
+  int unsigned n_drop_full = 0;
+  int unsigned n_ntf_irq = 0;
+  int unsigned n_fail_irq = 0;
+  int unsigned n_age_irq = 0;
+  int unsigned n_lq_reads = 0;
+  int unsigned n_lq_reads_valid = 0;
+  int unsigned n_ta_wr_late = 0;  // table-access writes held for a maintenance slot
+  longint learn_slot_cyc[$];  // cycles of learn slots (rate figures)
 
   // Statistics and coverage
   int unsigned n_lkp = 0;
@@ -116,7 +151,7 @@ class ita_em_env;
   int unsigned n_reads_hit0 = 0;
   int unsigned n_read_same_wr = 0;  // served in the cycle a write hit that entry
   int unsigned n_writes = 0;
-  int unsigned n_mnt_writes = 0;
+  int unsigned n_mnt_writes = 0;  // writes of the learn engine and the sweeper
   int unsigned n_err_rsp = 0;
   int unsigned n_replaced = 0;
   int unsigned n_stalls = 0;
@@ -129,12 +164,15 @@ class ita_em_env;
   function new(virtual ita_tb_em_if vif, int unsigned nb, int unsigned ncam, int unsigned nports,
                int unsigned ngroups);
     this.vif = vif;
+    trace = $test$plusargs("em_trace");
     this.nb = nb;
     this.ncam = ncam;
     this.nports = nports;
     this.ngroups = ngroups;
     init_n = (4 * nb > ncam) ? 4 * nb : ncam;
+    lq_depth = (8 * nb >= 1024) ? 32 : 8;
     model = new(nb, ncam, nports, ngroups);
+    foreach (n_evt[i]) n_evt[i] = 0;
     ta_cur = null;
     foreach (cov[i, j, k]) cov[i][j][k] = 0;
     foreach (n_hit_where[i, j]) n_hit_where[i][j] = 0;
@@ -217,44 +255,22 @@ class ita_em_env;
                             int unsigned src);
     model.write(c, tbl, idx, e, src);
     if (e.valid) pool_add(e.key);
+    if (src == SRC_MNT) n_mnt_writes++;
   endfunction
 
   function bit ta_idle();
     return (ta_cur == null) && (ta_q.size() == 0);
   endfunction
 
-  function bit mnt_idle();
-    return mnt_q.size() == 0;
-  endfunction
-
   function void ta_push(ita_em_ta_op op);
     ta_q.push_back(op);
   endfunction
 
-  function void mnt_push(em_tbl_e tbl, int unsigned idx, em_entry_t e);
-    mnt_op_t m;
-    m.tbl = tbl;
-    m.idx = idx;
-    m.e = e;
-    m.not_before = 0;
-    mnt_q.push_back(m);
-  endfunction
-
-  // A maintenance write offered from cycle c on (taken in c unless a table-access write
-  // executes then).
-  function void mnt_push_at(em_tbl_e tbl, int unsigned idx, em_entry_t e, longint c);
-    mnt_op_t m;
-    m.tbl = tbl;
-    m.idx = idx;
-    m.e = e;
-    m.not_before = c;
-    mnt_q.push_back(m);
-  endfunction
-
   // A lookup presented in cycle c (in place of the random one), with these keys.
-  function ita_em_lkp present_at(longint c, em_key_t dk, em_key_t sk, bit learn);
+  function ita_em_lkp present_at(longint c, em_key_t dk, em_key_t sk, bit learn, int port = -1);
     ita_em_lkp l;
     l = new();
+    l.port = (port < 0) ? draw_port(sk) : port_t'(port);
     l.cyc = c;
     l.vld = 1'b1;
     l.dkey = dk;
@@ -292,36 +308,41 @@ class ita_em_env;
     if (rst_now && !rst_prev) on_reset_start();
     if (!rst_now && rst_prev) rst_release = n;
     check_init();
-    if (!rst_now && have_reset) begin
-      exec_ta_write();
-      drive_mnt();
-      hit_sets();
-      drive_mhit();
-    end else begin
-      drive_mnt_idle();
-      drive_mhit_idle();
-      ta_wr_exec = 1'b0;
-    end
     check_results();
-    check_mrd_rsp();
-    process_lookup(n - 6);
+    sample_events();
     if (!rst_now && have_reset) begin
+      // Order matters (changes of one location are logged in execution order): hit-bit sets
+      // of the lookup of n - 6 (cycle n - 3), the slot of n - 5 (n - 2, n - 1), the
+      // table-access write answered now (n - 2, after a slot's writes of n - 3 and earlier).
+      hit_sets();
+      slot_events(n - 5);
+      admissions(n - 5);
       check_ta_rsp();
+    end
+    process_lookup(n - 6);
+    cover_lookup(n - 8);
+    if (!rst_now && have_reset) begin
       track_serve();
       check_stall();
-      drive_mrd();
       issue_ta();
       drive_lookup();
-      check_mnt_ready();
     end else begin
       if (rst_now && n > rst_start && vif.ta_rsp.vld) error("table-access response in reset");
       drive_ta_idle();
       drive_lookup_idle();
-      drive_mrd_idle();
     end
     rst_prev = rst_now;
     model.prune(n);
-    while (lk.size() > 0 && lk[0].cyc < n - 12) void'(lk.pop_front());
+    if (model.n_order_err > 0) begin
+      error("testbench: model changes of one location logged out of order");
+      model.n_order_err = 0;
+    end
+    while (lk.size() > 0 && lk[0].cyc < n - 14) void'(lk.pop_front());
+    while (slots.size() > 0 && slots[0] < n - 40) void'(slots.pop_front());
+    if (evt_at.exists(n - 40)) evt_at.delete(n - 40);
+    if (irq_fail_at.exists(n - 40)) irq_fail_at.delete(n - 40);
+    if (irq_ntf_at.exists(n - 40)) irq_ntf_at.delete(n - 40);
+    if (irq_age_at.exists(n - 40)) irq_age_at.delete(n - 40);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -341,16 +362,20 @@ class ita_em_env;
     if (ta_cur != null) ta_dropped.push_back(ta_cur);
     ta_cur = null;
     ta_q.delete();
-    rdy_low_held.delete();
-    mnt_q.delete();
-    mnt_hold = 1'b0;
-    mrd_q.delete();
-    mrd_hold = 1'b0;
-    mrd_wait_prev = 1'b0;
-    mrd_fly.delete();
-    mhit_q.delete();
-    mhit_hold = 1'b0;
     idle_at.delete();
+    cfg_reset(n);
+    lq.delete();
+    lq_ev_pending = 0;
+    gap_next = 0;
+    lq_rd_at.delete();
+    cfg_rd_at.delete();
+    slots.delete();
+    last_slot = -10;
+    pop_cyc = -10;
+    maint_ever = 1'b0;
+    last_maint = -100;
+    aging_ever = 1'b0;
+    age_pos = 0;
     dir_lk.delete();
     op_stalls = 0;
     op_last_stall = -1;
@@ -396,85 +421,394 @@ class ita_em_env;
   endtask
 
   // ---------------------------------------------------------------------------------------
-  // Writes executed in this cycle, hit-bit sets
+  // Hit-bit sets and learn events of lookups
   // ---------------------------------------------------------------------------------------
-  function void exec_ta_write();
-    ta_wr_exec = 1'b0;
-    if (ta_cur == null || !ta_cur.wr || ta_cur.req_cyc != n - 1 || ta_cur.in_init) return;
-    if (!ta_cur.owned || ta_cur.exp_err) return;
-    ta_wr_exec = 1'b1;
-    model_write(n, ta_cur.tbl, ta_cur.index, em_entry_t'(ta_cur.wdata[73:0]), SRC_TA);
-    n_writes++;
-  endfunction
-
-  function void drive_mnt_idle();
-    vif.mnt_wr_vld   = 1'b0;
-    vif.mnt_wr_tbl   = em_tbl_e'($urandom_range(0, 2));
-    vif.mnt_wr_idx   = 16'($urandom);
-    vif.mnt_wr_entry = em_entry_t'({$urandom, $urandom, $urandom});
-  endfunction
-
-  function void drive_mnt();
-    bit rdy;
-    rdy = vif.mnt_wr_rdy;
-    if (!init_now || mnt_q.size() == 0 || n < mnt_q[0].not_before || !(mnt_hold || $urandom_range(
-            0, 99
-        ) < mnt_pct)) begin
-      drive_mnt_idle();
-      return;
-    end
-    mnt_hold = 1'b1;
-    vif.mnt_wr_vld = 1'b1;
-    vif.mnt_wr_tbl = mnt_q[0].tbl;
-    vif.mnt_wr_idx = 16'(mnt_q[0].idx);
-    vif.mnt_wr_entry = mnt_q[0].e;
-    if (rdy) begin
-      model_write(n, int'(mnt_q[0].tbl), mnt_q[0].idx, mnt_q[0].e, SRC_MNT);
-      n_mnt_writes++;
-      mnt_taken.push_back(n);
-      void'(mnt_q.pop_front());
-      mnt_hold = 1'b0;
-    end
-  endfunction
-
-  function void check_mnt_ready();
-    if (!init_now) begin
-      if (vif.mnt_wr_rdy) error("maintenance write ready during the init sweep");
-      if (vif.mnt_hit_rdy) error("maintenance hit-bit write ready during the init sweep");
-      return;
-    end
-    if (ta_wr_exec && vif.mnt_wr_rdy) begin
-      error("maintenance write ready in the cycle a table-access write executes");
-    end
-    if (!ta_wr_exec && !vif.mnt_wr_rdy) begin
-      // A write held through the init sweep executes in a cycle known only from its
-      // response (two cycles before it): checked there.
-      if (ta_cur != null && ta_cur.wr && ta_cur.in_init) rdy_low_held.push_back(n);
-      else error("maintenance write not ready without a table-access write executing");
-    end
-  endfunction
-
-  // Source lookup of cycle n - 3: stage S sets the hit bit of the entry found.
+  // Source lookup of cycle n - 6: its result (the table after n - 4) is known now; stage S
+  // (n - 3) set the hit bit of the entry found and made its learn event.
   function void hit_sets();
     ita_em_lkp l;
-    bit set;
-    set = 1'b0;
-    l   = get_lk(n - 3);
-    if (l != null && l.vld && !l.cancelled) begin
-      l.exp_src = model.lookup_at(l.skey, n - 1);
-      if (l.learn && l.exp_src.hit) begin
-        model.set_hit(n, int'(l.exp_src.where), int'(l.exp_src.loc), 1'b1, SRC_HIT);
-        n_hitsets++;
-        set = 1'b1;
+    longint t;
+    t = n - 6;
+    l = get_lk(t);
+    if (l == null || !l.vld || l.cancelled || l.cyc <= rst_start) return;
+    l.exp_src = model.lookup_at(l.skey, t + 2);
+    if (l.learn && l.exp_src.hit) begin
+      model.set_hit(t + 3, int'(l.exp_src.where), int'(l.exp_src.loc), 1'b1, SRC_HIT);
+      n_hitsets++;
+    end
+    l.lev = 1'b0;
+    if (l.learn && cfg_at(t + 3).mode inside {1, 2} && !l.skey.mac[40]) begin
+      if (!l.exp_src.hit) l.lev = 1'b1;
+      else if (!l.exp_src.is_static &&
+               !(l.exp_src.dest.kind == EMD_PORT && l.exp_src.dest.index == GROUP_W'(l.port)))
+        l.lev = 1'b1;
+    end
+    l.lev_move = l.exp_src.hit;
+    if (l.lev) begin
+      n_learn_ev++;
+      lq_ev_pending++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Configuration table, events, learn queue, maintenance slots
+  // ---------------------------------------------------------------------------------------
+  function void cfg_reset(longint c);
+    cfg_rec_t r;
+    r = '{c, 0, 1'b0, 1'b0, 0, 0, 0};
+    cfg_hist.delete();
+    cfg_hist.push_back(r);
+  endfunction
+
+  function cfg_rec_t cfg_at(longint c);
+    for (int i = cfg_hist.size() - 1; i >= 0; i--) if (cfg_hist[i].cyc <= c) return cfg_hist[i];
+    return cfg_hist[0];
+  endfunction
+
+  function cfg_rec_t cfg_now();
+    return cfg_hist[$];
+  endfunction
+
+  // A TBL_EM_CFG write executed in cycle c.
+  function void cfg_write(longint c, logic [127:0] d);
+    cfg_rec_t r;
+    r.cyc = c;
+    r.mode = d[1:0];
+    r.age_en = d[2];
+    r.age_ntf = d[3];
+    r.gap = d[31:16];
+    r.period = d[63:32];
+    r.ntf = d[71:64];
+    cfg_hist.push_back(r);
+    while (cfg_hist.size() > 64) void'(cfg_hist.pop_front());
+    if (r.mode == 1 || r.age_en) maint_ever = 1'b1;
+    if (r.age_en) aging_ever = 1'b1;
+  endfunction
+
+  function void sample_events();
+    cnt_evt_t e;
+    e = vif.evt_em;
+    if (!have_reset || n <= rst_start) return;
+    if ((rst_req || rst_prev || !init_now) &&
+        (e.vld || vif.irq_learn_fail || vif.irq_learn_ntf || vif.irq_age_out)) begin
+      error("maintenance event or interrupt during reset or the init sweep");
+    end
+    if (e.vld) begin
+      evt_at[n] = e;
+      if (e.idx > EMEV_AGE_OUT) error($sformatf("o_evt_em idx %0d is no em_evt_e", e.idx));
+      if (e.bytes !== '0) error("o_evt_em bytes not zero");
+      n_evt[e.idx[2:0]]++;
+    end else if (e !== '0 && e.vld !== 1'b0) begin
+      error("o_evt_em.vld unknown");
+    end
+    irq_fail_at[n] = vif.irq_learn_fail;
+    irq_ntf_at[n]  = vif.irq_learn_ntf;
+    irq_age_at[n]  = vif.irq_age_out;
+  endfunction
+
+  function bit evt_is(longint c, em_evt_e k);
+    return evt_at.exists(c) && evt_at[c].idx == CNT_IDX_W'(k);
+  endfunction
+
+  function bit slot_known(longint c);
+    foreach (slots[i]) if (slots[i] == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function lq_ent_t lq_pop(longint c);
+    lq_ent_t h;
+    h = lq.pop_front();
+    if (pop_cyc == c) error($sformatf("learn queue popped twice in cycle %0d", c));
+    pop_cyc = c;
+    return h;
+  endfunction
+
+  // What the cycle-t slot did, from its event in t + 5 (now): a learn re-check, an aging visit,
+  // or (a lookup) nothing here; a learn-queue read served in t pops the queue likewise.
+  function void slot_events(longint t);
+    ita_em_lkp l;
+    bit is_lkp;
+    bit have;
+    cnt_evt_t e;
+    bit exp_fail;
+    bit exp_age;
+    longint c;
+    c = t + 5;
+    if (t <= rst_start || !init_now) return;
+    l = get_lk(t);
+    is_lkp = (l != null) && l.vld;
+    have = evt_at.exists(c);
+    if (have) e = evt_at[c];
+    exp_fail = 1'b0;
+    exp_age  = 1'b0;
+    if (lq_rd_at.exists(t)) begin
+      ita_em_ta_op op;
+      logic [127:0] d;
+      op = lq_rd_at[t];
+      lq_rd_at.delete(t);
+      d = '0;
+      d[79:72] = 8'(lq.size());
+      if (lq.size() > 0) begin
+        lq_ent_t h;
+        h = lq_pop(t);
+        d[47:0] = h.key.mac;
+        d[59:48] = h.key.vid;
+        d[63:60] = 4'(h.port);
+        d[64] = h.move;
+        d[65] = 1'b1;
+        n_lq_reads_valid++;
+      end
+      n_lq_reads++;
+      if (!op.done) error($sformatf("learn-queue read served in %0d not answered", t));
+      else if (op.rdata !== d) begin
+        error($sformatf("learn-queue read served in %0d: got %032x, expected %032x", t, op.rdata, d
+              ));
       end
     end
-    if (init_now && vif.mnt_hit_rdy == set) begin
-      error($sformatf(
-            "maintenance hit-bit ready %0b in a cycle where a lookup %s a hit bit",
-            vif.mnt_hit_rdy,
-            set ? "sets" : "does not set"
+    if (have && e.idx != CNT_IDX_W'(EMEV_LEARN_QFULL)) begin
+      if (is_lkp) begin
+        error(
+            $sformatf(
+            "maintenance event %0d in cycle %0d for cycle %0d, which carried a lookup", e.idx, c, t
+            ));
+      end else if (last_slot == t - 1) begin
+        error($sformatf("maintenance slots in consecutive cycles %0d and %0d", t - 1, t));
+      end
+      if (ta_cur != null && ta_cur.owned && ta_cur.req_cyc < t && !ta_cur.done) begin
+        error($sformatf("maintenance slot in cycle %0d while a table access of EM was held", t));
+      end
+      last_slot = t;
+      slots.push_back(t);
+      if (e.idx == CNT_IDX_W'(EMEV_AGE_OUT)) begin
+        exp_age = cfg_at(t).age_ntf;
+        age_visit(t);
+      end else begin
+        exp_fail = learn_slot(t, em_evt_e'(e.idx[2:0]));
+      end
+    end else if (have && !is_lkp) begin
+      error($sformatf("EMEV_LEARN_QFULL in cycle %0d for cycle %0d, which carried no lookup", c, t
             ));
     end
+    if (irq_fail_at.exists(c) && irq_fail_at[c] !== exp_fail) begin
+      error($sformatf(
+            "o_irq_learn_fail = %0b in cycle %0d, expected %0b", irq_fail_at[c], c, exp_fail));
+    end
+    if (irq_fail_at.exists(c) && irq_fail_at[c]) n_fail_irq++;
+    if (irq_age_at.exists(c) && irq_age_at[c] !== exp_age) begin
+      error($sformatf("o_irq_age_out = %0b in cycle %0d, expected %0b", irq_age_at[c], c, exp_age));
+    end
+    if (irq_age_at.exists(c) && irq_age_at[c]) n_age_irq++;
+  endfunction
+
+  // A learn re-check presented in t (chapter "Learning", learn engine); returns whether it
+  // must pulse IRQ_EM_LEARN_FAIL.
+  function bit learn_slot(longint t, em_evt_e got);
+    lq_ent_t h;
+    em_result_t r;
+    em_evt_e ex;
+    em_entry_t ne;
+    int unsigned tbl;
+    int unsigned idx;
+    bit wr;
+    learn_slot_cyc.push_back(t);
+    if (cfg_at(t).mode != 1)
+      error($sformatf("learn slot in cycle %0d, learn mode %0d", t, cfg_at(t).mode));
+    if (lq.size() == 0) begin
+      error($sformatf("learn event %0d of a slot in cycle %0d with the learn queue empty", got, t));
+      return got == EMEV_LEARN_FAIL;
+    end
+    h  = lq_pop(t);
+    r  = model.lookup_at(h.key, t + 2);
+    wr = 1'b0;
+    ne = '0;
+    if (r.hit) begin
+      if (r.is_static || (r.dest.kind == EMD_PORT && r.dest.index == GROUP_W'(h.port))) begin
+        ex = EMEV_LEARN_DUP;
+      end else begin
+        ex = EMEV_LEARN_MOVE;
+        tbl = r.where;
+        idx = r.loc;
+        ne = model.entry_at(tbl, idx, t + 2);
+        ne.dest.kind = EMD_PORT;
+        ne.dest.index = GROUP_W'(h.port);
+        wr = 1'b1;
+      end
+    end else if (model.learn_place(h.key, t + 2, tbl, idx)) begin
+      ex = EMEV_LEARN_INSERT;
+      ne.valid = 1'b1;
+      ne.key = h.key;
+      ne.dest.kind = EMD_PORT;
+      ne.dest.index = GROUP_W'(h.port);
+      wr = 1'b1;
+    end else begin
+      ex = EMEV_LEARN_FAIL;
+    end
+    if (trace) begin
+      $display("trace: cycle %0d: learn slot of %0d, key %s port %0d: %s (expected %s%s)", n, t,
+               key_str(h.key), h.port, got.name(), ex.name(), wr ? $sformatf
+               (", table %0d index %0d", tbl, idx) : "");
+    end
+    if (got != ex) begin
+      error($sformatf(
+            "learn slot of cycle %0d, key %s port %0d: event %s, expected %s",
+            t,
+            key_str(
+                h.key
+            ),
+            h.port,
+            got.name(),
+            ex.name()
+            ));
+    end
+    if (wr) begin
+      model.set_hit(t + 3, tbl, idx, 1'b1, SRC_MNT);
+      model_write(t + 4, tbl, idx, ne, SRC_MNT);
+    end
+    return ex == EMEV_LEARN_FAIL;
+  endfunction
+
+  // An age-out presented in t: the first dynamic entry in sweep order from the last age-out on
+  // that is valid at t + 2 and that no source hit has marked for a sweep time.
+  function void age_visit(longint t);
+    int unsigned ntot;
+    int unsigned f;
+    int unsigned tbl;
+    int unsigned idx;
+    longint sweep;
+    cfg_rec_t cf;
+    cf = cfg_at(t);
+    if (!cf.age_en) error($sformatf("age-out of a slot in cycle %0d with aging off", t));
+    ntot  = 8 * nb + ncam;
+    sweep = longint'(ntot) * ((cf.period > 2) ? cf.period : 2);
+    for (int unsigned i = 0; i < ntot; i++) begin
+      em_entry_t e;
+      f = (age_pos + i) % ntot;
+      model.unflat(f, tbl, idx);
+      e = model.entry_at(tbl, idx, t + 2);
+      if (e.valid && !e.is_static && model.last_set[f] < t - sweep) begin
+        age_pos = (f + 1) % ntot;
+        model_write(t + 4, tbl, idx, '0, SRC_MNT);
+        return;
+      end
+    end
+    error($sformatf("age-out of a slot in cycle %0d with no dynamic entry idle for a sweep", t));
+  endfunction
+
+  // Learn event of the lookup of a - 4 enters the queue in a, or is dropped (rate limit, full
+  // queue) with EMEV_LEARN_QFULL in a + 1; the notify pulse in a + 1.
+  function void admissions(longint a);
+    ita_em_lkp l;
+    bit exp_qfull;
+    bit exp_ntf;
+    int unsigned fill;
+    cfg_rec_t cf;
+    if (a - 4 <= rst_start) return;
+    l = get_lk(a - 4);
+    exp_qfull = 1'b0;
+    exp_ntf = 1'b0;
+    cf = cfg_at(a);
+    if (l != null && l.vld && !l.cancelled && l.lev) begin
+      if (lq_ev_pending > 0) lq_ev_pending--;
+      fill = lq.size() + ((pop_cyc == a) ? 1 : 0);
+      if (a < gap_next) begin
+        exp_qfull = 1'b1;
+        n_drop_gap++;
+      end else if (fill >= lq_depth) begin
+        exp_qfull = 1'b1;
+        n_drop_full++;
+      end else begin
+        lq_ent_t q;
+        q.key  = l.skey;
+        q.port = l.port;
+        q.move = l.lev_move;
+        q.push = a;
+        lq.push_back(q);
+        lq_last_push = a;
+        n_admit++;
+        // The gap counter is loaded with LEARN_GAP in the cycle of the admission and counts
+        // down once per cycle from the next: zero (admission allowed) LEARN_GAP + 1 cycles on.
+        gap_next = (cf.gap == 0) ? a : a + cf.gap + 1;
+        if (cf.mode == 2 && cf.ntf != 0 && lq.size() == cf.ntf) exp_ntf = 1'b1;
+      end
+    end
+    if (evt_is(a + 1, EMEV_LEARN_QFULL) != exp_qfull) begin
+      error($sformatf(
+            "EMEV_LEARN_QFULL %0s in cycle %0d (learn event of the lookup of %0d)",
+            exp_qfull ? "missing" : "unexpected",
+            a + 1,
+            a - 4
+            ));
+    end
+    if (irq_ntf_at.exists(a + 1) && irq_ntf_at[a+1] !== exp_ntf) begin
+      error($sformatf(
+            "o_irq_learn_ntf = %0b in cycle %0d, expected %0b (fill %0d, level %0d)",
+            irq_ntf_at[a+1],
+            a + 1,
+            exp_ntf,
+            lq.size(),
+            cf.ntf
+            ));
+    end
+    if (exp_ntf) n_ntf_irq++;
+    if (cfg_rd_at.exists(a)) begin
+      ita_em_ta_op op;
+      int unsigned f1;
+      op = cfg_rd_at[a];
+      cfg_rd_at.delete(a);
+      f1 = op.rdata[103:96];
+      if (op.done && f1 != lq.size() && f1 != lq.size() + ((pop_cyc == a) ? 1 : 0) &&
+          !(l != null && l.vld && f1 == lq.size() - 1)) begin
+        error($sformatf(
+              "TBL_EM_CFG read served in %0d: LQ_FILL %0d, queue holds %0d", a, f1, lq.size()));
+      end
+    end
+  endfunction
+
+  // A maintenance slot may wait or be in flight: learning in hardware mode with entries
+  // queued (the model's queue is five cycles behind, so also for a while after), or aging on.
+  function bit maint_possible();
+    cfg_rec_t cf;
+    cf = cfg_now();
+    if (cf.age_en) return 1'b1;
+    if (cf.mode != 1) return 1'b0;
+    return lq.size() > 0 || n - last_slot < 40 || n - lq_last_push < 40 || lq_ev_pending > 0;
+  endfunction
+
+  // Paired writes (run learn): the idle slot of this cycle is where a waiting learn entry
+  // goes (the queue holds moves of pair_key); a table-access write of pair_key's entry
+  // requested three cycles later is held behind that slot's write and executes the cycle
+  // after it, so the lookup three cycles after the slot sees the learn write from stage R's
+  // cycle and the table-access write from stage C's cycle.
+  bit pair_on = 1'b0;
+  em_key_t pair_key;
+  int unsigned n_pair_ops = 0;
+
+  function void pair_write();
+    em_result_t r;
+    em_entry_t e;
+    ita_em_ta_op op;
+    logic [127:0] d;
+    if (!ta_idle() || lq.size() == 0) return;
+    r = model.lookup_at(pair_key, n + 100);
+    if (!r.hit) return;
+    e = model.entry_at(r.where, r.loc, n + 100);
+    e.dest.kind = EMD_PORT;
+    e.dest.index = GROUP_W'($urandom_range(0, nports));
+    d = '0;
+    d[75:0] = e;
+    case (r.where)
+      0: op = new(1'b1, TBL_EM_BUCKET0, r.loc, d);
+      1: op = new(1'b1, TBL_EM_BUCKET1, r.loc, d);
+      default: op = new(1'b1, TBL_EM_CAM, r.loc, d);
+    endcase
+    op.not_before = n + 3;
+    ta_push(op);
+    n_pair_ops++;
+  endfunction
+
+  function int unsigned draw_port(em_key_t sk);
+    if (port_of.exists(sk)) return port_of[sk];
+    return $urandom_range(0, nports);
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -490,6 +824,7 @@ class ita_em_env;
     vif.lkp_dkey  = rand_key();
     vif.lkp_skey  = rand_key();
     vif.lkp_learn = 1'($urandom);
+    vif.lkp_port  = port_t'($urandom);
     if (idle_at.exists(n)) idle_at.delete(n);
     run_cur = 0;
   endfunction
@@ -506,6 +841,7 @@ class ita_em_env;
     if (gap) begin
       idle_at.delete(n);
       n_gaps++;
+      if (pair_on) pair_write();
     end
     if (dir_lk.exists(n)) begin
       // A directed lookup takes its cycle even where a stall asked for an idle slot (the
@@ -522,6 +858,7 @@ class ita_em_env;
       vif.lkp_dkey  = l.dkey;
       vif.lkp_skey  = l.skey;
       vif.lkp_learn = l.learn;
+      vif.lkp_port  = l.port;
       n_lkp++;
       n_directed++;
       count_run();
@@ -537,11 +874,13 @@ class ita_em_env;
     l.dkey = draw_key(1'b0, l.dkind);
     l.skey = draw_key(1'b1, l.skind);
     l.learn = ($urandom_range(0, 99) < learn_pct);
+    l.port = draw_port(l.skey);
     lk.push_back(l);
     vif.lkp_vld   = 1'b1;
     vif.lkp_dkey  = l.dkey;
     vif.lkp_skey  = l.skey;
     vif.lkp_learn = l.learn;
+    vif.lkp_port  = l.port;
     n_lkp++;
     count_run();
   endfunction
@@ -579,8 +918,8 @@ class ita_em_env;
     return $sformatf("{vid %03x, mac %012x}", k.vid, k.mac);
   endfunction
 
-  // Compare the lookup of cycle t (its results came in t + 4) and collect the coverage of
-  // the writes around it, once the table is known up to t + 5.
+  // Compare the lookup of cycle t (its results came in t + 4) with the table as it stood
+  // after cycle t + 2.
   function void process_lookup(longint t);
     ita_em_lkp  l;
     em_result_t ed;
@@ -629,6 +968,14 @@ class ita_em_env;
     n_kind[l.skind][es.hit]++;
     if (ed.hit) n_hit_where[0][ed.where]++;
     if (es.hit) n_hit_where[1][es.where]++;
+  endfunction
+
+  // Coverage of the writes around the lookup of cycle t, once every write executed up to
+  // t + 5 is logged (a table-access write is logged at its answer, two cycles later).
+  function void cover_lookup(longint t);
+    ita_em_lkp l;
+    l = get_lk(t);
+    if (l == null || !l.vld || l.cancelled || !l.got || rst_start >= t) return;
     if (model.any_write_after(t - 2)) begin
       cover_key(l.dkey, t);
       cover_key(l.skey, t);
@@ -677,6 +1024,7 @@ class ita_em_env;
     op.in_init = !init_now;
     op.stall_delay = stall_delay;
     op.deaf = deaf;
+    op.maint = maint_possible() || (n - last_maint < 40);
     op.serve_cyc = -1;
     case (op.table_id)
       TBL_EM_BUCKET0: begin
@@ -691,13 +1039,24 @@ class ita_em_env;
         op.owned = 1'b1;
         op.tbl   = 2;
       end
+      TBL_EM_LEARNQ: begin
+        op.owned = 1'b1;
+        op.tbl   = 3;
+      end
+      TBL_EM_CFG: begin
+        op.owned = 1'b1;
+        op.tbl   = 4;
+      end
       default: op.owned = 1'b0;
     endcase
-    if (op.owned) begin
+    if (op.owned && op.tbl < 3) begin
       op.exp_err = (op.index >= model.depth(op.tbl));
-      if (op.wr && op.wdata[73] && !model.dest_ok(em_dest_t'(op.wdata[11:0]))) begin
+      if (op.wr && op.wdata[75] && !model.dest_ok(em_dest_t'(op.wdata[11:0]))) begin
         op.exp_err = 1'b1;
       end
+    end else if (op.owned) begin
+      op.exp_err = (op.index != 0) || (op.tbl == 3 && op.wr) ||
+          (op.tbl == 4 && op.wr && op.wdata[1:0] == 2'd3);
     end
     q.vld = 1'b1;
     q.tag = op.tag;
@@ -731,8 +1090,7 @@ class ita_em_env;
       ta_cur = null;
       ta_last_rsp = n;
     end
-    if (ta_cur == null && ta_q.size() > 0 && n > ta_last_rsp && n >= ta_q[0].not_before &&
-        !(mrd_hold && !ta_q[0].wr)) begin
+    if (ta_cur == null && ta_q.size() > 0 && n > ta_last_rsp && n >= ta_q[0].not_before) begin
       issue(ta_q.pop_front());
       return;
     end
@@ -814,30 +1172,38 @@ class ita_em_env;
     end
     if (op.in_init) begin
       if (!init_now) error("table access answered during the init sweep");
-      if (op.wr) model_write(n, op.tbl, op.index, em_entry_t'(op.wdata[73:0]), SRC_TA);
-      foreach (rdy_low_held[i]) begin
-        if (!op.wr || rdy_low_held[i] != n - 2) begin
-          error($sformatf(
-                "maintenance write not ready in cycle %0d (held %s answered in %0d)",
-                rdy_low_held[i],
-                op.wr ? "write" : "read",
-                n
-                ));
-        end
+    end else if (op.wr && op.tbl < 3) begin
+      // Executed two cycles before its answer: the cycle after its request unless a
+      // maintenance slot was at stage S or in its write cycle then (at most four cycles).
+      longint x;
+      x = n - 2;
+      if (x > op.req_cyc + 1) n_ta_wr_late++;
+      if (!op.maint && lat != 3) begin
+        error($sformatf("write response %0d cycles after the request, expected 3", lat));
+      end else if (lat < 3 || lat > 7) begin
+        error($sformatf("write response %0d cycles after the request, expected 3 to 7", lat));
       end
-      rdy_low_held.delete();
-    end else if (op.wr || op.tbl == 2) begin
+      if (slot_known(x - 3) || slot_known(x - 4)) begin
+        error(
+            $sformatf(
+            "table-access write executed in %0d with a maintenance slot of %0d/%0d", x, x - 3, x - 4
+            ));
+      end
+      if (x > op.req_cyc + 1 && !slot_known(x - 4) && !slot_known(x - 5) && !aging_ever) begin
+        error($sformatf("table-access write held to cycle %0d without a maintenance slot", x));
+      end
+    end else if (op.wr || op.tbl >= 2) begin
       if (lat != 3) begin
         error($sformatf(
               "%s response %0d cycles after the request, expected 3",
-              op.wr ? "write" : "CAM read",
+              op.wr ? "write" : "CAM/learn-queue/configuration read",
               lat
               ));
       end
     end else begin
       if (op.serve_cyc < 0) begin
         error($sformatf("bucket read answered in cycle %0d before any free lookup slot", n));
-      end else if (n != op.serve_cyc + 2) begin
+      end else if (n != op.serve_cyc + 2 && !(op.maint && n > op.serve_cyc + 2)) begin
         error($sformatf(
               "bucket read answered in cycle %0d, expected %0d (first free slot %0d)",
               n,
@@ -845,16 +1211,51 @@ class ita_em_env;
               op.serve_cyc
               ));
       end
-      if (!op.deaf && lat > 21 + op.stall_delay) begin
+      if (!op.deaf && lat > 21 + op.stall_delay && !op.maint) begin
         error($sformatf(
               "bucket read took %0d cycles under lookups, bound %0d", lat, 21 + op.stall_delay));
       end
       if (lat > 4) n_reads_full++;
       if (lat > max_rd_lat) max_rd_lat = lat;
     end
+    if (op.wr && op.tbl < 3) begin
+      model_write(n - 2, op.tbl, op.index, em_entry_t'(op.wdata[75:0]), SRC_TA);
+      n_writes++;
+    end
+    if (op.wr && op.tbl == 4) cfg_write(n - 2, op.wdata);
+    if (!op.wr && op.tbl == 3) begin
+      lq_rd_at[n-2] = op;
+      return;
+    end
+    if (!op.wr && op.tbl == 4) begin
+      logic [127:0] d;
+      cfg_rec_t cf;
+      cf = cfg_at(n - 3);
+      d = '0;
+      d[1:0] = 2'(cf.mode);
+      d[2] = cf.age_en;
+      d[3] = cf.age_ntf;
+      d[31:16] = 16'(cf.gap);
+      d[63:32] = 32'(cf.period);
+      d[71:64] = 8'(cf.ntf);
+      d[103:96] = op.rdata[103:96];
+      d[127:112] = op.rdata[127:112];
+      if (op.rdata !== d) begin
+        error($sformatf(
+              "TBL_EM_CFG read: got %032x, expected %032x (LQ_FILL, AGE_SWEEPS %s)",
+              op.rdata,
+              d,
+              "as read"
+              ));
+      end
+      cfg_rd_at[n-2] = op;
+      return;
+    end
     if (op.wr) return;
     n_reads++;
     op.exp_rdata = model.rdata_at(op.tbl, op.index, n - 3);
+    // The sweeper clears hit bits in slots the bench does not see: not compared with aging.
+    if (aging_ever) op.exp_rdata[127] = op.rdata[127];
     if (op.rdata !== op.exp_rdata) begin
       error($sformatf(
             "read of table %0d index %0d served in %0d: got %032x, expected %032x",
@@ -866,7 +1267,7 @@ class ita_em_env;
             ));
     end
     if (op.exp_rdata[127]) n_reads_hit1++;
-    else if (op.exp_rdata[73]) n_reads_hit0++;
+    else if (op.exp_rdata[75]) n_reads_hit0++;
     if (model.entry_at(op.tbl, op.index, n - 2) !== model.entry_at(op.tbl, op.index, n - 3)) begin
       n_read_same_wr++;
     end
@@ -878,15 +1279,22 @@ class ita_em_env;
     bit waiting;
     waiting = bucket_read_waiting(ta_cur) && !ta_cur.in_init && n >= ta_cur.req_cyc + 1 &&
         (ta_cur.serve_cyc < 0 || ta_cur.serve_cyc == n);
-    if (mrd_wait_prev && waiting)
-      error("testbench: table-access and maintenance read wait at once");
-    if (mrd_wait_prev) begin
-      check_mrd_stall();
+    if (maint_possible()) last_maint = n;
+    if (ta_cur != null && n - last_maint < 8) ta_cur.maint = 1'b1;
+    if (n - last_maint < 40 || (ta_cur != null && ta_cur.maint)) begin
+      // A learn entry or an aging visit also claims slots; which of them waits is not seen
+      // from outside. Checked: a one-cycle pulse; honoured.
+      if (vif.ta_stall) begin
+        n_stalls++;
+        if (last_stall == n - 1) error("o_ta_stall high for more than one cycle");
+        last_stall = n;
+        if (!deaf) idle_at[n+stall_delay] = 1'b1;
+      end
       return;
     end
     if (vif.ta_stall) begin
       n_stalls++;
-      if (!waiting) error("o_ta_stall without a waiting bucket read or maintenance read");
+      if (!waiting) error("o_ta_stall without a waiting bucket read or maintenance slot");
       if (last_stall == n - 1) error("o_ta_stall high for more than one cycle");
       if (waiting) begin
         if (op_stalls == 0) begin
@@ -917,209 +1325,6 @@ class ita_em_env;
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Maintenance reads and hit-bit writes
-  // ---------------------------------------------------------------------------------------
-  // Ready of the maintenance read port (chapter "Interfaces": only in a free read slot not
-  // taken by a table-access read): no lookup at stage R (none presented in the previous
-  // cycle) and no table-access read served in this cycle.
-  function bit ta_read_served_now();
-    if (ta_cur == null || ta_cur.wr || !ta_cur.owned || ta_cur.exp_err || ta_cur.replaced) begin
-      return 1'b0;
-    end
-    if (ta_cur.tbl == 2) return n == ta_cur.req_cyc + 1;
-    return ta_cur.serve_cyc == n;
-  endfunction
-
-  function void drive_mrd_idle();
-    vif.mnt_rd_vld = 1'b0;
-    vif.mnt_rd_tbl = em_tbl_e'($urandom_range(0, 2));
-    vif.mnt_rd_idx = 16'($urandom);
-    mrd_wait_prev  = 1'b0;
-  endfunction
-
-  function void drive_mrd();
-    ita_em_lkp prev;
-    bit free;
-    bit exp_rdy;
-    bit rdy;
-    prev = get_lk(n - 1);
-    free = (prev == null) || !prev.vld;
-    rdy = vif.mnt_rd_rdy;
-    exp_rdy = init_now && free && !ta_read_served_now();
-    // A table-access read held through the init sweep is served in a cycle this bench does
-    // not predict: ready is not compared then.
-    if (!(ta_cur != null && !ta_cur.wr && ta_cur.in_init) && rdy !== exp_rdy) begin
-      error($sformatf(
-            "o_mnt_rd_rdy = %0b, expected %0b (slot %s, table-access read %s)",
-            rdy,
-            exp_rdy,
-            free ? "free" : "busy",
-            ta_read_served_now() ? "served" : "none"
-            ));
-    end
-    // A new read is offered only while no table-access read is outstanding (the two would
-    // share one wait counter).
-    if (!mrd_hold && (mrd_q.size() == 0 || !init_now ||
-                      (ta_cur != null && !ta_cur.wr) || (ta_q.size() > 0 && !ta_q[0].wr))) begin
-      drive_mrd_idle();
-      return;
-    end
-    if (!mrd_hold) begin
-      mrd_hold = 1'b1;
-      mrd_start = n;
-      mrd_stalls = 0;
-      mrd_last_stall = -1;
-      mrd_nostall_reported = 1'b0;
-      mrd_deaf = 1'b0;
-    end
-    mrd_deaf |= deaf;
-    vif.mnt_rd_vld = 1'b1;
-    vif.mnt_rd_tbl = mrd_q[0].tbl;
-    vif.mnt_rd_idx = 16'(mrd_q[0].idx);
-    mrd_wait_prev  = !rdy;
-    if (rdy) begin
-      mnt_op_t m;
-      int unsigned lat;
-      m = mrd_q.pop_front();
-      m.not_before = n;
-      mrd_fly.push_back(m);
-      mrd_hold = 1'b0;
-      n_mrd++;
-      lat = int'(n - mrd_start);
-      if (lat > 0) n_mrd_waited++;
-      if (lat > max_mrd_lat) max_mrd_lat = lat;
-      if (!mrd_deaf && lat > 20 + stall_delay) begin
-        error($sformatf(
-              "maintenance read taken %0d cycles after it was offered, bound %0d",
-              lat,
-              20 + stall_delay
-              ));
-      end
-    end
-  endfunction
-
-  // o_ta_stall for a waiting maintenance read: first 16 to 18 cycles after it was offered
-  // (the same window as for a table-access read, counted from its first waiting cycle), then
-  // every 16 to 17 cycles.
-  function void check_mrd_stall();
-    if (vif.ta_stall) begin
-      n_stalls++;
-      n_mrd_stalls++;
-      if (last_stall == n - 1) error("o_ta_stall high for more than one cycle");
-      if (mrd_stalls == 0) begin
-        if (n < mrd_start + 15 || n > mrd_start + 17) begin
-          error($sformatf(
-                "first o_ta_stall %0d cycles after the maintenance read was offered %s",
-                n - mrd_start,
-                "(15 to 17)"
-                ));
-        end
-      end else begin
-        n_stall_repeat++;
-        if (n - mrd_last_stall < 16 || n - mrd_last_stall > 17) begin
-          error($sformatf("o_ta_stall repeated after %0d cycles (16 to 17)", n - mrd_last_stall));
-        end
-      end
-      mrd_stalls++;
-      mrd_last_stall = n;
-      last_stall = n;
-      if (!deaf) idle_at[n+stall_delay] = 1'b1;
-    end else if (mrd_stalls == 0 && n > mrd_start + 17 && !mrd_nostall_reported) begin
-      mrd_nostall_reported = 1'b1;
-      error("maintenance read waited 17 cycles without o_ta_stall");
-    end
-  endfunction
-
-  // Read data two cycles after the read was taken: the entry and hit bit after every write
-  // executed before the cycle it was taken in.
-  function void check_mrd_rsp();
-    bit exp_vld;
-    if (!have_reset || n <= rst_start) return;
-    exp_vld = (mrd_fly.size() > 0) && (mrd_fly[0].not_before == n - 2);
-    if (vif.mnt_rd_rsp_vld !== exp_vld) begin
-      error($sformatf("o_mnt_rd_vld = %0b, expected %0b", vif.mnt_rd_rsp_vld, exp_vld));
-    end
-    if (exp_vld) begin
-      mnt_op_t m;
-      em_entry_t e;
-      bit h;
-      m = mrd_fly.pop_front();
-      e = model.entry_at(int'(m.tbl), m.idx, n - 3);
-      h = model.hit_at(int'(m.tbl), m.idx, n - 3);
-      if (vif.mnt_rd_entry !== e || vif.mnt_rd_hit !== h) begin
-        error($sformatf(
-              "maintenance read of table %0d index %0d taken in %0d: got %s hit %0b, %s",
-              m.tbl,
-              m.idx,
-              n - 2,
-              $sformatf(
-                  "%019x", vif.mnt_rd_entry
-              ),
-              vif.mnt_rd_hit,
-              $sformatf(
-                  "expected %019x hit %0b", e, h
-              )
-              ));
-      end
-      if (h) n_mrd_hit1++;
-    end
-    while (mrd_fly.size() > 0 && mrd_fly[0].not_before < n - 2) begin
-      error("testbench: maintenance read response passed");
-      void'(mrd_fly.pop_front());
-    end
-  endfunction
-
-  function void drive_mhit_idle();
-    vif.mnt_hit_vld = 1'b0;
-    vif.mnt_hit_tbl = em_tbl_e'($urandom_range(0, 2));
-    vif.mnt_hit_idx = 16'($urandom);
-    vif.mnt_hit_val = 1'($urandom);
-  endfunction
-
-  // After hit_sets(): the lookup's hit-bit set of this cycle is logged first; the port's ready
-  // is low in such a cycle (checked there), so the two never meet.
-  function void drive_mhit();
-    bit rdy;
-    rdy = vif.mnt_hit_rdy;
-    if (!init_now || mhit_q.size() == 0) begin
-      drive_mhit_idle();
-      return;
-    end
-    vif.mnt_hit_vld = 1'b1;
-    vif.mnt_hit_tbl = mhit_q[0].tbl;
-    vif.mnt_hit_idx = 16'(mhit_q[0].idx);
-    vif.mnt_hit_val = mhit_q[0].e.valid;
-    if (rdy) begin
-      model.set_hit(n, int'(mhit_q[0].tbl), mhit_q[0].idx, mhit_q[0].e.valid, SRC_MNT);
-      void'(mhit_q.pop_front());
-      n_mhit++;
-      if (mhit_hold) n_mhit_held++;
-      mhit_hold = 1'b0;
-    end else begin
-      mhit_hold = 1'b1;
-    end
-  endfunction
-
-  function void mrd_push(em_tbl_e tbl, int unsigned idx);
-    mnt_op_t m;
-    m.tbl = tbl;
-    m.idx = idx;
-    m.e = '0;
-    m.not_before = 0;
-    mrd_q.push_back(m);
-  endfunction
-
-  function void mhit_push(em_tbl_e tbl, int unsigned idx, bit val);
-    mnt_op_t m;
-    m.tbl = tbl;
-    m.idx = idx;
-    m.e = '0;
-    m.e.valid = val;
-    m.not_before = 0;
-    mhit_q.push_back(m);
-  endfunction
-
-  // ---------------------------------------------------------------------------------------
   // Helpers for tests
   // ---------------------------------------------------------------------------------------
   task wait_ta();
@@ -1132,24 +1337,23 @@ class ita_em_env;
     if (!ta_idle()) error("table access never completed");
   endtask
 
-  task wait_mnt();
+  // Wait until the learn engine has taken every queued entry (hardware mode), up to max
+  // cycles; the queue model is five cycles behind.
+  task wait_lq_empty(int unsigned max, string what);
     int unsigned k;
+    int unsigned lp;
+    lp = learn_pct;
+    learn_pct = 0;  // no new learn events meanwhile
     k = 0;
-    while (!(mnt_idle() && mrd_q.size() == 0 && !mrd_hold && mrd_fly.size() == 0 &&
-             mhit_q.size() == 0) && k < 5000) begin
+    while ((lq.size() > 0 || k < 12) && k < max) begin
       tick();
       k++;
     end
-    if (!mnt_idle()) error("maintenance writes never taken");
-    if (mrd_q.size() > 0 || mrd_fly.size() > 0) begin
+    if (lq.size() > 0) begin
       error($sformatf(
-            "maintenance reads never completed (%0d queued, %0d in flight, held %0b)",
-            mrd_q.size(),
-            mrd_fly.size(),
-            mrd_hold
-            ));
+            "%s: learn queue still holds %0d entries after %0d cycles", what, lq.size(), max));
     end
-    if (mhit_q.size() > 0) error("maintenance hit-bit writes never taken");
+    learn_pct = lp;
   endtask
 
   // Let every lookup in flight come out and be compared.
@@ -1157,9 +1361,8 @@ class ita_em_env;
     bit en;
     en = lkp_enable;
     wait_ta();
-    wait_mnt();
     lkp_enable = 1'b0;
-    ticks(10);
+    ticks(14);
     lkp_enable = en;
   endtask
 
@@ -1174,11 +1377,13 @@ class ita_em_env;
              n_kind[KEY_NEAR_VID][1], n_kind[KEY_NEAR_BIT][0], n_kind[KEY_NEAR_BIT][1],
              $sformatf("random %0d/%0d focus %0d/%0d", n_kind[KEY_RANDOM][0],
                        n_kind[KEY_RANDOM][1], n_kind[KEY_FOCUS][0], n_kind[KEY_FOCUS][1]));
-    $display("em env: %0d TA writes, %0d maintenance writes, %0d reads (%0d behind lookups,%s",
-             n_writes, n_mnt_writes, n_reads, n_reads_full,
-             $sformatf(
-                 " max %0d cycles), hit bit 1/0 %0d/%0d, %0d error responses (max %0d cycles)",
-                 max_rd_lat, n_reads_hit1, n_reads_hit0, n_err_rsp, max_err_lat));
+    $display(
+        "em env: %0d TA writes (%0d held for a slot), %0d engine writes, %0d reads %s", n_writes,
+        n_ta_wr_late, n_mnt_writes, n_reads,
+        $sformatf(
+            "(%0d behind lookups, max %0d cycles), hit bit 1/0 %0d/%0d, %0d error responses %s",
+            n_reads_full, max_rd_lat, n_reads_hit1, n_reads_hit0, n_err_rsp,
+            $sformatf("(max %0d cycles)", max_err_lat)));
     $display("em env: %0d stalls (%0d repeated), %0d idle slots left for them, %0d replaced %s",
              n_stalls, n_stall_repeat, n_gaps, n_replaced,
              $sformatf("requests, %0d hit-bit sets, %0d reads in the cycle of a write to the entry",
@@ -1187,15 +1392,19 @@ class ita_em_env;
       for (int t = 0; t < 3; t++) begin
         $display(
             "em env: coverage %s writes to %s, exec offset -1..+5: %0d %0d %0d %0d %0d %0d %0d",
-            s == 0 ? "TA " : "MNT", t == 2 ? "CAM" : (t == 0 ? "T0 " : "T1 "), cov[s][t][0],
+            s == 0 ? "TA " : "ENG", t == 2 ? "CAM" : (t == 0 ? "T0 " : "T1 "), cov[s][t][0],
             cov[s][t][1], cov[s][t][2], cov[s][t][3], cov[s][t][4], cov[s][t][5], cov[s][t][6]);
       end
     end
     $display("em env: %0d lookups changed by writes in both t+1 and t+2, %0d resets", n_fwd_pair,
              n_resets);
-    $display("em env: %0d maintenance reads (%0d waited, max %0d cycles, %0d stalls, %0d %s",
-             n_mrd, n_mrd_waited, max_mrd_lat, n_mrd_stalls, n_mrd_hit1,
-             $sformatf("with hit bit 1), %0d hit-bit writes (%0d waited for ready)", n_mhit,
-                       n_mhit_held));
+    $display("em env: events insert/move/fail/qfull/dup/age-out %0d/%0d/%0d/%0d/%0d/%0d", n_evt[0],
+             n_evt[1], n_evt[2], n_evt[3], n_evt[4], n_evt[5]);
+    $display("em env: %0d learn events (model), %0d admitted, %0d dropped by the gap, %0d %s",
+             n_learn_ev, n_admit, n_drop_gap, n_drop_full,
+             $sformatf(
+                 "by a full queue; interrupts fail/notify/age-out %0d/%0d/%0d; %0d learn-queue %s",
+                 n_fail_irq, n_ntf_irq, n_age_irq, n_lq_reads, $sformatf("reads (%0d valid)",
+                                                                         n_lq_reads_valid)));
   endfunction
 endclass : ita_em_env

@@ -26,6 +26,7 @@ class ita_em_model;
   int unsigned ngroups;
   em_entry_t ent[];
   bit hitb[];
+  longint last_set[];  // cycle the hit bit was last set (-1: not since reset)
   chg_t log[$];
   longint log_last = -1;  // newest cycle in the log
   int unsigned nvalid[3];  // valid entries per table now
@@ -38,14 +39,16 @@ class ita_em_model;
     bw = 0;
     while ((1 << bw) < nb) bw++;
     if (bw == 0) bw = 1;
-    ent  = new[8 * nb + ncam];
+    ent = new[8 * nb + ncam];
     hitb = new[8 * nb + ncam];
+    last_set = new[8 * nb + ncam];
     reset();
   endfunction
 
   function void reset();
     foreach (ent[i]) ent[i] = '0;
     foreach (hitb[i]) hitb[i] = 1'b0;
+    foreach (last_set[i]) last_set[i] = -1;
     log.delete();
     log_last = -1;
     nvalid   = '{0, 0, 0};
@@ -84,8 +87,7 @@ class ita_em_model;
     c.src = src;
     c.old_e = ent[f];
     c.old_h = hitb[f];
-    log.push_back(c);
-    log_last = cyc;
+    log_put(c);
     if (ent[f].valid) nvalid[tbl]--;
     if (e.valid) nvalid[tbl]++;
     ent[f] = e;
@@ -101,9 +103,27 @@ class ita_em_model;
     c.src = src;
     c.old_e = ent[f];
     c.old_h = hitb[f];
-    log.push_back(c);
-    log_last = cyc;
-    hitb[f]  = v;
+    log_put(c);
+    hitb[f] = v;
+    if (v) last_set[f] = cyc;
+  endfunction
+
+  // Changes are logged in cycle order; one executed earlier than the newest logged (a write
+  // of the learn engine or the sweeper, known from its event five cycles after its slot, or
+  // a table-access write known from its response two cycles after it executed) goes before
+  // the newer ones. Changes of one location always arrive in the order they executed (the
+  // bench's step order makes sure); a change that would break this is a bench error.
+  int unsigned n_order_err = 0;
+
+  function void log_put(chg_t c);
+    int i;
+    i = log.size();
+    while (i > 0 && log[i-1].cyc > c.cyc) begin
+      if (log[i-1].flat == c.flat && log[i-1].is_hit == c.is_hit) n_order_err++;
+      i--;
+    end
+    log.insert(i, c);
+    if (c.cyc > log_last) log_last = c.cyc;
   endfunction
 
   function void prune(longint now);
@@ -151,6 +171,8 @@ class ita_em_model;
           r.hit = 1'b1;
           r.dest = e.dest;
           r.is_static = e.is_static;
+          r.mirror = e.mirror;
+          r.copy_cpu = e.copy_cpu;
           r.where = 2'(t);
           r.loc = 16'(4 * b + w);
           return r;
@@ -163,6 +185,8 @@ class ita_em_model;
         r.hit = 1'b1;
         r.dest = e.dest;
         r.is_static = e.is_static;
+        r.mirror = e.mirror;
+        r.copy_cpu = e.copy_cpu;
         r.where = 2'd2;
         r.loc = 16'(s);
         return r;
@@ -176,7 +200,7 @@ class ita_em_model;
   function logic [127:0] rdata_at(int unsigned tbl, int unsigned idx, longint m);
     logic [127:0] d;
     d = '0;
-    d[73:0] = entry_at(tbl, idx, m);
+    d[75:0] = entry_at(tbl, idx, m);
     d[127] = hit_at(tbl, idx, m);
     return d;
   endfunction
@@ -209,6 +233,43 @@ class ita_em_model;
       end
     end
     return 1'b0;
+  endfunction
+
+  // Where the learn engine puts a new key, the table as of cycle m (chapter "Learning"): the
+  // lowest invalid way of bucket h0 of table 0, else of bucket h1 of table 1, else the lowest
+  // invalid CAM slot. Returns 0 when there is none.
+  function bit learn_place(em_key_t key, longint m, output int unsigned tbl,
+                           output int unsigned idx);
+    int unsigned b;
+    for (int unsigned t = 0; t < 2; t++) begin
+      b = bucket(t, key);
+      for (int unsigned w = 0; w < 4; w++) begin
+        if (!entry_at(t, 4 * b + w, m).valid) begin
+          tbl = t;
+          idx = 4 * b + w;
+          return 1'b1;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < ncam; s++) begin
+      if (!entry_at(2, s, m).valid) begin
+        tbl = 2;
+        idx = s;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Location (tbl, idx) of flat index f.
+  function void unflat(int unsigned f, output int unsigned tbl, output int unsigned idx);
+    if (f >= 8 * nb) begin
+      tbl = 2;
+      idx = f - 8 * nb;
+    end else begin
+      tbl = f / (4 * nb);
+      idx = f % (4 * nb);
+    end
   endfunction
 
   function bit any_write_after(longint m);

@@ -20,6 +20,7 @@ class ita_em_ta_op;
   longint              serve_cyc;  // predicted serve cycle (-1 until known)
   int unsigned         stall_delay;  // stall-to-gap delay in force at issue
   bit                  deaf;  // stalls ignored while it waited
+  bit                  maint;  // a maintenance slot could compete while it waited
   bit                  replaced;  // replaced by a newer request: must not be answered
   // response
   bit                  done;

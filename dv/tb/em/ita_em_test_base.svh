@@ -89,6 +89,8 @@ virtual class ita_em_test_base;
     em_entry_t e;
     e.valid = valid;
     e.is_static = 1'($urandom);
+    e.mirror = 1'($urandom);
+    e.copy_cpu = 1'($urandom);
     e.key = k;
     e.dest = rand_dest();
     return e;
@@ -108,7 +110,7 @@ virtual class ita_em_test_base;
     ita_em_ta_op op;
     logic [127:0] d;
     d = {$urandom, $urandom, $urandom, $urandom};
-    d[73:0] = e;
+    d[75:0] = e;
     op = new(1'b1, tid(tbl), idx, d);
     env.ta_push(op);
     return op;
@@ -131,9 +133,53 @@ virtual class ita_em_test_base;
     env.wait_ta();
   endtask
 
-  function void mnt_write(int unsigned tbl, int unsigned idx, em_entry_t e);
-    env.mnt_push(em_tbl_e'(tbl), idx, e);
-  endfunction
+  // A TBL_EM_CFG write (chapter "Configuration table"), waited for.
+  task cfg_write(int unsigned mode, bit age_en, bit age_ntf, int unsigned gap = 0,
+                 int unsigned period = 0, int unsigned ntf = 0);
+    ita_em_ta_op op;
+    logic [127:0] d;
+    int unsigned lp;
+    d = '0;
+    d[127:112] = 16'($urandom);  // read-only fields: ignored on a write
+    d[103:96] = 8'($urandom);
+    d[1:0] = 2'(mode);
+    d[2] = age_en;
+    d[3] = age_ntf;
+    d[31:16] = 16'(gap);
+    d[63:32] = 32'(period);
+    d[71:64] = 8'(ntf);
+    op = new(1'b1, TBL_EM_CFG, 0, d);
+    // The chapter does not say in which cycle of a lookup's flight the learn mode is taken
+    // (stage S or the admission a cycle later): no learn-enabled lookup is in flight around
+    // a configuration write.
+    lp = env.learn_pct;
+    env.learn_pct = 0;
+    env.ticks(8);
+    env.ta_push(op);
+    env.wait_ta();
+    env.ticks(8);
+    env.learn_pct = lp;
+    if (!op.done || op.rsp_err) env.error({name, ": TBL_EM_CFG write not acknowledged"});
+  endtask
+
+  // A TBL_EM_CFG read; returns AGE_SWEEPS.
+  task cfg_read(output int unsigned sweeps, output int unsigned fill);
+    ita_em_ta_op op;
+    op = new(1'b0, TBL_EM_CFG, 0, '0);
+    env.ta_push(op);
+    env.wait_ta();
+    sweeps = op.rdata[127:112];
+    fill   = op.rdata[103:96];
+    if (!op.done) env.error({name, ": TBL_EM_CFG read not answered"});
+  endtask
+
+  // A learn-queue read (pops the head); its data is checked by the env five cycles later.
+  task lq_read(output ita_em_ta_op op);
+    op = new(1'b0, TBL_EM_LEARNQ, 0, '0);
+    env.ta_push(op);
+    env.wait_ta();
+    env.ticks(6);
+  endtask
 
   // ---------------------------------------------------------------------------------------
   // Keys

@@ -2,13 +2,15 @@
 // "Exact-match engine", section "Ordering and read-after-write forwarding": a lookup
 // presented in cycle t returns the result for the table as it stands after every write
 // executed in cycle t + 2 or earlier, and no write executed later (a table-access write
-// executes the cycle after its request, a maintenance write in the cycle it is taken).
+// executes the cycle after its request while no maintenance slot is in flight; learning and
+// aging stay off here).
 //
 // Each case places one lookup in cycle t (the other cycles carry random lookups of the same
 // keys, so the pipeline is full around it) and one write to the target, which is a full
 // bucket of table 0 or table 1 or the full CAM, executed at offset e = -1 .. +6 from t: by
-// table access (request at t + e - 1, so request offsets -2 .. +5 cover 0 .. EM_LATENCY) or
-// by a maintenance write taken at t + e (offset 0: the learn write in the lookup's cycle).
+// table access (request at t + e - 1, so request offsets -2 .. +5 cover 0 .. EM_LATENCY).
+// The learn engine's writes come in cycles the engine picks, not the bench: their offsets are
+// covered statistically by the runs raw and learn, not here.
 // Kinds of write, to way (slot) w of the target:
 //   insert      another key's entry replaced by the looked-up key K;
 //   invalidate  K's entry made invalid;
@@ -18,8 +20,9 @@
 //               lookup of the pair, destination or source at random).
 // With "backup", K also sits in a lower-priority place (table 1 for a table 0 target, the
 // CAM for a table 1 target), which the result falls back to. Pair cases write one location
-// twice, at offsets e1 < e2 (maintenance and table access mixed, so that both forwarding
-// paths of stage C, the write of stage R's cycle and the write of stage C's cycle, take part).
+// twice, at offsets e1 < e2 by table access, at least four cycles apart (one request
+// outstanding at a time), so pairs at t+1 and t+2 are not placed here (the run learn counts
+// lookups changed by writes in both cycles).
 // The expectation of every case is written here from the rule above, not by the model (which
 // also checks every lookup); the actual execution cycles are taken from what the bench did.
 class ita_em_test_order extends ita_em_test_base;
@@ -50,7 +53,7 @@ class ita_em_test_order extends ita_em_test_base;
 
   function string wr_name(bit wr_ta);
     string s;
-    s = wr_ta ? "table-access" : "maintenance";
+    s = wr_ta ? "table-access" : "other";
     return s;
   endfunction
 
@@ -59,6 +62,8 @@ class ita_em_test_order extends ita_em_test_base;
     r.hit = 1'b1;
     r.dest = e.dest;
     r.is_static = e.is_static;
+    r.mirror = e.mirror;
+    r.copy_cpu = e.copy_cpu;
     r.where = 2'(where);
     r.loc = 16'(loc);
     return r;
@@ -122,7 +127,7 @@ class ita_em_test_order extends ita_em_test_base;
     end
   endtask
 
-  // Issue one write to (tbl, idx) executed at t + e, by table access (wr_ta) or maintenance.
+  // Issue one table-access write to (tbl, idx) executed at t + e.
   task sched_write(bit wr_ta, int unsigned tbl, int unsigned idx, em_entry_t v, longint t, int e,
                    output ita_em_ta_op op);
     op = null;
@@ -130,7 +135,7 @@ class ita_em_test_order extends ita_em_test_base;
       op = ta_write(tbl, idx, v);
       op.not_before = t + e - 1;
     end else begin
-      env.mnt_push_at(em_tbl_e'(tbl), idx, v, t + e);
+      env.error("order: testbench: only table-access writes can be placed");
     end
   endtask
 
@@ -172,7 +177,6 @@ class ita_em_test_order extends ita_em_test_base;
     stop = t + ((last_e > 4) ? last_e : 4) + 3;
     while (env.n < stop) env.tick();
     env.wait_ta();
-    env.wait_mnt();
     env.ticks(2);
   endtask
 
@@ -283,11 +287,9 @@ class ita_em_test_order extends ita_em_test_base;
       dk = swap ? k2 : k;
       sk = (kind == K_REPLACE && !swap) ? k2 : k;
       l  = env.present_at(t, dk, sk, 1'($urandom));
-      env.mnt_taken.delete();
       sched_write(wr_ta, tgt, idx2, e1, t, e, op);
       run_to(t, e);
       if (op != null) x = op.req_cyc + 1;
-      else if (env.mnt_taken.size() == 1) x = env.mnt_taken[0];
       else x = -100;
       if (op != null && (op.req_cyc != t + e - 1 || !op.done || op.rsp_err)) begin
         env.error($sformatf(
@@ -359,26 +361,19 @@ class ita_em_test_order extends ita_em_test_base;
     end
     setup_write(tgt, idx, v[0]);
     // Two table-access writes are at least four cycles apart (one request outstanding, the
-    // next after the response): closer pairs use maintenance for at least one of them.
-    ta1 = $urandom_range(0, 1);
-    ta2 = (e2 - e1 >= 4) ? 1'($urandom) : (ta1 ? 1'b0 : 1'($urandom));
-    if (ta1 && ta2 && e2 - e1 < 4) ta2 = 1'b0;
-    // A maintenance write is not taken in a cycle where a table-access write executes.
-    if (!ta1 && ta2 && e1 == e2) ta2 = 1'b0;
+    // next after the response).
+    ta1 = 1'b1;
+    ta2 = 1'b1;
     env.focus = ks;
     env.focus_pct = 100;
     env.focus_near_pct = 20;
     t = env.n + 8;
     l = env.present_at(t, k, k, 1'($urandom));
-    env.mnt_taken.delete();
     sched_write(ta1, tgt, idx, v[1], t, e1, op1);
     sched_write(ta2, tgt, idx, v[2], t, e2, op2);
     run_to(t, e2);
-    if (env.mnt_taken.size() != 2 - int'(ta1) - int'(ta2)) begin
-      env.error("order: testbench: maintenance writes of a pair case not all taken");
-    end
-    x1 = ta1 ? op1.req_cyc + 1 : ((env.mnt_taken.size() > 0) ? env.mnt_taken[0] : -100);
-    x2 = ta2 ? op2.req_cyc + 1 : ((env.mnt_taken.size() > 0) ? env.mnt_taken[$] : -100);
+    x1 = op1.req_cyc + 1;
+    x2 = op2.req_cyc + 1;
     if (x1 != t + e1 || x2 != t + e2) begin
       env.error($sformatf(
                 "order: pair writes executed at offsets %0d and %0d, placed for %0d %s",
@@ -407,9 +402,8 @@ class ita_em_test_order extends ita_em_test_base;
   task body();
     env.lkp_enable = 1'b1;
     env.lkp_pct = 100;
-    env.mnt_pct = 100;
     for (int unsigned tgt = 0; tgt < 3; tgt++) begin
-      for (int unsigned wr = 0; wr < 2; wr++) begin
+      for (int unsigned wr = 0; wr < 1; wr++) begin
         for (int e = E_MIN; e <= E_MAX; e++) begin
           for (int unsigned kind = 0; kind < NKINDS; kind++) begin
             one_case(tgt, wr == 0, e, kind, (tgt < 2) && $urandom_range(0, 1));
@@ -419,17 +413,17 @@ class ita_em_test_order extends ita_em_test_base;
     end
     for (int unsigned tgt = 0; tgt < 3; tgt++) begin
       for (int e1 = E_MIN; e1 <= 4; e1++) begin
-        for (int e2 = e1 + 1; e2 <= 5; e2++) pair_case(tgt, e1, e2);
+        for (int e2 = e1 + 4; e2 <= 5; e2++) pair_case(tgt, e1, e2);
       end
     end
     $display("order: %0d single-write cases (%0d seen by the lookup, %0d not), %0d pair cases",
              n_cases, n_seen, n_not_seen, n_pairs);
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < 1; s++) begin
       for (int t = 0; t < 3; t++) begin
         for (int e = E_MIN; e <= E_MAX; e++) begin
           require(cov_e[s][t][e-E_MIN] == NKINDS, $sformatf(
                   "%s writes to target %0d at execution offset %0d: %0d cases, expected %0d",
-                  s == 0 ? "table-access" : "maintenance",
+                  "table-access",
                   t,
                   e,
                   cov_e[s][t][e-E_MIN],
@@ -438,7 +432,7 @@ class ita_em_test_order extends ita_em_test_base;
         end
       end
     end
-    require(n_pairs == 3 * 21, "not every pair case ran");
+    require(n_pairs == 3 * 6, "not every pair case ran");
     require(env.n_directed == n_cases + n_pairs, "a directed lookup was not presented");
   endtask
 endclass : ita_em_test_order

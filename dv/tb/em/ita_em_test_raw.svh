@@ -6,15 +6,16 @@
 // CAM. Lookups run every cycle, both keys drawn mostly from the target's keys (the keys in
 // it, the keys about to be written, near misses of them), so every write to the target lands
 // at every cycle offset of some lookup's flight. Over the trial, table-access writes go back to
-// back (one outstanding, the next after the response) and maintenance (learn) writes come in
-// random cycles, consecutive ones included, on the same ways: invalidation, replacement by
-// another key of the bucket, a new destination, a duplicate in a lower way, in the other table
-// or in the CAM, and restores. Table-access reads of the target's ways are mixed in. Part of
-// the trials run with o_ta_stall ignored (deaf), to see the stall repeated every 16 cycles.
-// The model decides every result; the coverage of ita_em_env counts, per writer (table
-// access, maintenance), table and execution offset -1..+5 from the lookup (table-access
-// request offset -2..+4), the lookups whose result that write changed; the test requires each
-// count.
+// back (one outstanding, the next after the response) on the target's ways: invalidation,
+// replacement by another key of the bucket, a new destination, a duplicate in a lower way, in
+// the other table or in the CAM, and restores. Table-access reads of the target's ways are
+// mixed in. Part of the trials run with o_ta_stall ignored (deaf), to see the stall repeated
+// every 16 cycles. In the second half of the trials hardware learning is on and the source
+// lookups come from random ingress ports: the learn engine moves dynamic entries of the
+// target and inserts the misses, so learn writes and table-access writes meet the same
+// lookups. The model decides every result; the coverage of ita_em_env counts, per writer,
+// table and execution offset -1..+5 from the lookup (table-access request offset -2..+4),
+// the lookups whose result that write changed; the test requires each table-access count.
 class ita_em_test_raw extends ita_em_test_base;
   int unsigned trials = 400;
 
@@ -101,28 +102,15 @@ class ita_em_test_raw extends ita_em_test_base;
           else void'(ta_write(t_other, 4 * env.model.bucket(t_other, k) + $urandom_range(0, 3), e));
         end
       end
-      // Maintenance writes: about one cycle in three, runs of consecutive cycles included.
-      if (env.mnt_idle() && $urandom_range(0, 99) < 35) begin
-        int unsigned burst;
-        burst = ($urandom_range(0, 3) == 0) ? $urandom_range(2, 4) : 1;
-        for (int unsigned i = 0; i < burst; i++) begin
-          em_entry_t e;
-          idx = first + $urandom_range(0, cnt - 1);
-          e   = new_value(tgt, idx, keys);
-          mnt_write(tgt, idx, e);
-        end
-      end
       env.tick();
     end
     env.deaf = 1'b0;
     env.wait_ta();
-    env.wait_mnt();
   endtask
 
   task body();
     env.lkp_enable = 1'b1;
     env.lkp_pct = 100;
-    env.mnt_pct = 100;
     // Near capacity: a full table on Lab-min; on the Edge-switch a quarter of the buckets'
     // ways and a full CAM (the trials fill each target bucket before using it).
     if (nb <= 64) begin
@@ -133,27 +121,34 @@ class ita_em_test_raw extends ita_em_test_base;
         if (!env.model.ent[env.model.flat(2, s)].valid) write_wait(2, s, mk_entry(env.rand_key()));
       end
     end
+    // First half: table access only (the stall and read timing checked exactly); second
+    // half with hardware learning on: source lookups from random ingress ports move dynamic
+    // entries and insert the misses, so the learn engine writes the buckets being looked up.
     for (int unsigned i = 0; i < trials; i++) begin
+      if (i == trials / 2) cfg_write(1, 0, 0);
       env.deaf = ($urandom_range(0, 9) == 0);
       trial(i % 3);
     end
+    cfg_write(0, 0, 0);
     env.deaf = 1'b0;
     env.focus.delete();
     env.focus_pct = 0;
-    for (int s = 0; s < 2; s++) begin
+    // Required for table-access writes; the learn engine's writes in the second half are
+    // compared like every write but their offsets are left to chance here (the engine picks
+    // its cycles and serves the queue in order): the run learn requires them.
+    for (int s = 0; s < 1; s++) begin
       for (int t = 0; t < 3; t++) begin
         for (int e = 0; e < 7; e++) begin
           require(env.cov[s][t][e] >= 3, $sformatf(
                   "fewer than 3 lookups changed by a %s write to %s at execution offset %0d",
-                  s == 0 ? "table-access" : "maintenance",
+                  s == 0 ? "table-access" : "learn-engine",
                   t == 2 ? "the CAM" : (t == 0 ? "table 0" : "table 1"),
                   e - 1
                   ));
         end
       end
     end
-    require(env.n_fwd_pair > 0, "no lookup changed by writes in both t+1 and t+2");
     require(env.n_stall_repeat > 0, "o_ta_stall never repeated for a read left waiting");
-    require(env.n_read_same_wr > 0, "no read served in the cycle of a write to its entry");
+    require(env.n_mnt_writes > 0, "no learn-engine write in the second half");
   endtask
 endclass : ita_em_test_raw

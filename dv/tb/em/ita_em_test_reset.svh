@@ -1,15 +1,18 @@
-// ita_em_test_reset: reset under traffic, +resets times. Each round fills part of the table
-// and runs lookups every cycle with table access and maintenance writes in progress, then
-// asserts reset in a random cycle (a request may be outstanding, a maintenance write held)
-// for 1 to 20 cycles; every second round resets again (1 to 5 cycles) in the middle of the
-// init sweep, after a random part of it. Checked: no result from a lookup the reset caught
-// and none during the init sweep, o_init_done low in reset and raised after the
+// ita_em_test_reset: reset under traffic, +resets times. Each round fills part of the table,
+// turns on hardware learning and aging (visit every 3 cycles, age-out interrupt) and runs
+// lookups every cycle from random ingress ports with table access in progress (learn events,
+// learn re-checks, aging visits and table-access requests in flight), then asserts reset in a
+// random cycle for 1 to 20 cycles; every second round resets again (1 to 5 cycles) in the
+// middle of the init sweep, after a random part of it. Checked: no result from a lookup the
+// reset caught and none during the init sweep, o_init_done low in reset and raised after the
 // specification's sweep length counted from the last release, no answer to a request from
-// before the reset, maintenance ready low during the sweep; of two table-access requests
-// given during the sweep, a write and then a second write (in rounds with a mid-sweep reset a
-// bucket read) that replaces it, only the second is answered, after the sweep, and the second
-// write is in the table or the read returns zero; then every key written before the reset misses and the
-// locations written before read back zero with a clear hit bit.
+// before the reset, no maintenance event or interrupt in reset or during the sweep; of two
+// table-access requests given during the sweep, a write and then a second write (in rounds
+// with a mid-sweep reset a bucket read) that replaces it, only the second is answered, after
+// the sweep, and the second write is in the table or the read returns zero; the
+// configuration table reads back its reset value (learning and aging off); then every key
+// written or learned before the reset misses and the locations written before read back zero
+// with a clear hit bit.
 class ita_em_test_reset extends ita_em_test_base;
   int unsigned resets = 3;
   int unsigned n_mid_sweep = 0;
@@ -35,15 +38,10 @@ class ita_em_test_reset extends ita_em_test_base;
       env.lkp_enable = 1'b1;
       env.lkp_pct = 100;
       fill((nb > 64) ? 600 : 40, 1'b0, 8);
+      cfg_write(1, 1'b1, 1'b1, 0, 3, 0);
       old_keys.delete();
       old_loc.delete();
-      for (int unsigned i = 0; i < 8 * nb + ncam; i++) begin
-        if (env.model.ent[i].valid) begin
-          old_keys.push_back(env.model.ent[i].key);
-          old_loc.push_back(i);
-        end
-      end
-      // Traffic with table access and maintenance writes in progress, then reset.
+      // Traffic with table access, learning and aging in progress, then reset.
       run = $urandom_range(20, 200);
       for (int unsigned c = 0; c < run; c++) begin
         if (env.ta_idle()) begin
@@ -51,11 +49,14 @@ class ita_em_test_reset extends ita_em_test_base;
           if ($urandom_range(0, 1)) void'(ta_read(tbl, idx));
           else void'(ta_write(tbl, idx, mk_entry(env.pool[$urandom_range(0, env.pool.size()-1)])));
         end
-        if (env.mnt_idle() && $urandom_range(0, 3) == 0) begin
-          rand_loc(tbl, idx);
-          mnt_write(tbl, idx, mk_entry(env.rand_key()));
-        end
         env.tick();
+      end
+      // Keys and locations as they stand (learned ones included) when reset comes.
+      for (int unsigned i = 0; i < 8 * nb + ncam; i++) begin
+        if (env.model.ent[i].valid) begin
+          old_keys.push_back(env.model.ent[i].key);
+          old_loc.push_back(i);
+        end
       end
       env.rst_req = 1'b1;
       env.ticks($urandom_range(1, 20));
@@ -76,14 +77,14 @@ class ita_em_test_reset extends ita_em_test_base;
       ea = mk_entry(env.rand_key());
       eb = mk_entry(env.rand_key());
       wa = new(1'b1, TBL_EM_BUCKET0, 4 * env.model.bucket(0, ea.key), '0);
-      wa.wdata[73:0] = ea;
+      wa.wdata[75:0] = ea;
       // Rounds with a mid-sweep reset replace the write by a bucket read held through the
       // sweep (answered after it, with the cleared entry).
       if (r % 2 == 1) begin
         wb = new(1'b0, TBL_EM_BUCKET1, $urandom_range(0, 4 * nb - 1), '0);
       end else begin
         wb = new(1'b1, TBL_EM_CAM, ncam - 1, '0);
-        wb.wdata[73:0] = eb;
+        wb.wdata[75:0] = eb;
       end
       wa.replace_delay = 2;
       wa.next_op = wb;
@@ -96,6 +97,12 @@ class ita_em_test_reset extends ita_em_test_base;
       if (!wb.wr && wb.done && wb.rdata !== '0)
         env.error("reset: read held through the sweep not zero");
       env.tick();
+      begin
+        int unsigned sw;
+        int unsigned fl;
+        cfg_read(sw, fl);
+        require(sw == 0 && fl == 0, "AGE_SWEEPS or LQ_FILL not zero after reset");
+      end
       // After the sweep: the old contents are gone.
       env.lkp_enable = 1'b1;
       env.pool.delete();

@@ -5,7 +5,7 @@
 // with learn only; kept by a table-access write); error responses (index out of range, a valid
 // entry with a destination the resolver cannot act on) and what is not an error; no answer for
 // another unit's table; a held read replaced by a newer request; o_ta_stall under full-rate
-// lookups; then a short random phase with table access and maintenance writes.
+// lookups; then a short random phase with table access while the learn engine inserts.
 class ita_em_test_smoke extends ita_em_test_base;
   function new(ita_em_env env);
     super.new("smoke", env);
@@ -33,6 +33,8 @@ class ita_em_test_smoke extends ita_em_test_base;
     r.hit = 1'b1;
     r.dest = e.dest;
     r.is_static = e.is_static;
+    r.mirror = e.mirror;
+    r.copy_cpu = e.copy_cpu;
     r.where = 2'(where);
     r.loc = 16'(loc);
     return r;
@@ -142,8 +144,8 @@ class ita_em_test_smoke extends ita_em_test_base;
     op = ta_read(0, 4 * b);
     env.wait_ta();
     if (!op.done || op.rdata[127] !== 1'b1) env.error("smoke: source hit did not set it");
-    if (op.done && op.rdata[126:74] !== '0) env.error("smoke: reserved bits read not zero");
-    if (op.done && op.rdata[73:0] !== e[8]) env.error("smoke: entry read back differs");
+    if (op.done && op.rdata[126:76] !== '0) env.error("smoke: reserved bits read not zero");
+    if (op.done && op.rdata[75:0] !== e[8]) env.error("smoke: entry read back differs");
     env.sfocus.delete();
     env.focus.delete();
     env.focus.push_back(k[2]);
@@ -231,7 +233,7 @@ class ita_em_test_smoke extends ita_em_test_base;
       expect_rsp(op, 1'b0, $sformatf("table %0d, invalid entry with a bad destination", t));
       op = ta_read(t, 1);
       env.wait_ta();
-      if (op.done && op.rdata[73:0] !== e2) env.error("smoke: invalid entry not written as is");
+      if (op.done && op.rdata[75:0] !== e2) env.error("smoke: invalid entry not written as is");
     end
 
     // Tables of other units: no answer.
@@ -262,9 +264,11 @@ class ita_em_test_smoke extends ita_em_test_base;
     require(env.n_reads_full > 0, "no read waited behind lookups");
     require(env.n_replaced == 4, "replacement cases not all run");
 
-    // Short random phase: writes, reads and maintenance writes under lookups.
+    // Short random phase: writes and reads under lookups, with hardware learning on (the
+    // learn engine writes the misses of source keys drawn at random).
     env.focus.delete();
     env.focus_pct = 0;
+    cfg_write(1, 0, 0);
     for (int i = 0; i < 150; i++) begin
       int unsigned tbl;
       int unsigned idx;
@@ -272,18 +276,15 @@ class ita_em_test_smoke extends ita_em_test_base;
       kk = (env.pool.size() > 0 && $urandom_range(0, 1)) ?
           env.pool[$urandom_range(0, env.pool.size()-1)] : env.rand_key();
       if (!place(kk, tbl, idx)) rand_loc(tbl, idx);
-      case ($urandom_range(
-          0, 3
-      ))
-        0: void'(ta_read(tbl, idx));
-        1: void'(ta_write(tbl, idx, mk_entry(kk)));
-        default: mnt_write(tbl, idx, mk_entry(kk));
-      endcase
+      if ($urandom_range(0, 1) == 0) void'(ta_read(tbl, idx));
+      else void'(ta_write(tbl, idx, mk_entry(kk)));
       env.ticks($urandom_range(0, 3));
       if ($urandom_range(0, 3) == 0) env.wait_ta();
     end
     env.wait_ta();
-    require(env.n_mnt_writes > 0, "no maintenance write taken");
+    cfg_write(0, 0, 0);
+    env.ticks(40);
+    require(env.n_mnt_writes > 0, "no learn-engine write");
     require(env.n_hit_where[0][0] > 0 && env.n_hit_where[0][1] > 0 && env.n_hit_where[0][2] > 0,
             "destination hits not seen in all three tables");
     require(env.n_hit_where[1][0] > 0 && env.n_hit_where[1][1] > 0 && env.n_hit_where[1][2] > 0,

@@ -1,10 +1,12 @@
 // ita_tb_em: testbench top of the exact-match engine ita_em, alone.
 //
-// Function: the bench drives the lookups (destination and source key every cycle), the
-// table-access bus (the bench acts as CTL), the maintenance write port and the reset, and
-// checks every output against the table model of ita_em_env. The test is chosen by plusargs:
-//   +test=smoke|capacity|raw|order|mnt|hash|reset   +seed=N   +stall_delay=N (stall to idle slot)
-//   +ops=N (capacity) +trials=N (raw) +keys=N +sets=MASK (hash) +resets=N (reset)
+// Function: the bench drives the lookups (destination and source key, ingress port, learn
+// enable), the table-access bus (the bench acts as CTL) and the reset, and checks every
+// output (results, table-access answers, stall, maintenance events and interrupts) against
+// the model of ita_em_env. The test is chosen by plusargs:
+//   +test=smoke|capacity|raw|order|hash|reset|learn|notify|age   +seed=N
+//   +stall_delay=N (stall to idle slot) +ops=N (capacity) +trials=N (raw) +keys=N
+//   +sets=MASK (hash) +resets=N (reset) +learns=N (learn) +em_trace (a line per learn slot)
 //   +max_cycles=N (watchdog)
 // A run ends with "TEST PASSED", or "TEST FAILED" and a non-zero exit; the cycle watchdog
 // fails a run that does not end.
@@ -28,42 +30,28 @@ module ita_tb_em;
   ita_em #(
       .CFG(CFG)
   ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (vif.rst_n),
+      .i_clk           (clk),
+      .i_rst_n         (vif.rst_n),
       // lookups
-      .i_lkp_vld     (vif.lkp_vld),
-      .i_lkp_dkey    (vif.lkp_dkey),
-      .i_lkp_skey    (vif.lkp_skey),
-      .i_lkp_learn   (vif.lkp_learn),
-      .o_res_vld     (vif.res_vld),
-      .o_res_dst     (vif.res_dst),
-      .o_res_src     (vif.res_src),
+      .i_lkp_vld       (vif.lkp_vld),
+      .i_lkp_dkey      (vif.lkp_dkey),
+      .i_lkp_skey      (vif.lkp_skey),
+      .i_lkp_learn     (vif.lkp_learn),
+      .o_res_vld       (vif.res_vld),
+      .o_res_dst       (vif.res_dst),
+      .o_res_src       (vif.res_src),
       // table access
-      .i_ta_req      (vif.ta_req),
-      .o_ta_rsp      (vif.ta_rsp),
-      .o_ta_stall    (vif.ta_stall),
-      // maintenance write
-      .i_mnt_wr_vld  (vif.mnt_wr_vld),
-      .o_mnt_wr_rdy  (vif.mnt_wr_rdy),
-      .i_mnt_wr_tbl  (vif.mnt_wr_tbl),
-      .i_mnt_wr_idx  (vif.mnt_wr_idx),
-      .i_mnt_wr_entry(vif.mnt_wr_entry),
-      // maintenance read
-      .i_mnt_rd_vld  (vif.mnt_rd_vld),
-      .o_mnt_rd_rdy  (vif.mnt_rd_rdy),
-      .i_mnt_rd_tbl  (vif.mnt_rd_tbl),
-      .i_mnt_rd_idx  (vif.mnt_rd_idx),
-      .o_mnt_rd_vld  (vif.mnt_rd_rsp_vld),
-      .o_mnt_rd_entry(vif.mnt_rd_entry),
-      .o_mnt_rd_hit  (vif.mnt_rd_hit),
-      // maintenance hit-bit write
-      .i_mnt_hit_vld (vif.mnt_hit_vld),
-      .o_mnt_hit_rdy (vif.mnt_hit_rdy),
-      .i_mnt_hit_tbl (vif.mnt_hit_tbl),
-      .i_mnt_hit_idx (vif.mnt_hit_idx),
-      .i_mnt_hit_val (vif.mnt_hit_val),
+      .i_ta_req        (vif.ta_req),
+      .o_ta_rsp        (vif.ta_rsp),
+      .o_ta_stall      (vif.ta_stall),
+      // learning and aging
+      .i_lkp_port      (vif.lkp_port),
+      .o_evt_em        (vif.evt_em),
+      .o_irq_learn_fail(vif.irq_learn_fail),
+      .o_irq_learn_ntf (vif.irq_learn_ntf),
+      .o_irq_age_out   (vif.irq_age_out),
       // init sweep
-      .o_init_done   (vif.init_done)
+      .o_init_done     (vif.init_done)
   );
 
   ita_em_env   env;
@@ -80,17 +68,7 @@ module ita_tb_em;
     vif.lkp_skey = '0;
     vif.lkp_learn = 1'b0;
     vif.ta_req = '0;
-    vif.mnt_wr_vld = 1'b0;
-    vif.mnt_wr_tbl = EMT_HASH0;
-    vif.mnt_wr_idx = '0;
-    vif.mnt_wr_entry = '0;
-    vif.mnt_rd_vld = 1'b0;
-    vif.mnt_rd_tbl = EMT_HASH0;
-    vif.mnt_rd_idx = '0;
-    vif.mnt_hit_vld = 1'b0;
-    vif.mnt_hit_tbl = EMT_HASH0;
-    vif.mnt_hit_idx = '0;
-    vif.mnt_hit_val = 1'b0;
+    vif.lkp_port = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("stall_delay=%d", sd)) sd = 3;
@@ -131,8 +109,18 @@ module ita_tb_em;
         c = new(env);
         t = c;
       end
-      "mnt": begin
-        ita_em_test_mnt c;
+      "learn": begin
+        ita_em_test_learn c;
+        c = new(env);
+        t = c;
+      end
+      "notify": begin
+        ita_em_test_notify c;
+        c = new(env);
+        t = c;
+      end
+      "age": begin
+        ita_em_test_age c;
         c = new(env);
         t = c;
       end

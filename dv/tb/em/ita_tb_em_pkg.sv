@@ -5,7 +5,8 @@ package ita_tb_em_pkg;
   import ita_pkg::*;
   import ita_em_pkg::*;
 
-  // Who executed a change of the table (coverage of the ordering rule).
+  // Who executed a change of the table (coverage of the ordering rule): table access, or the
+  // engine's own learn engine and aging sweeper (maintenance slots), or a lookup's hit-bit set.
   localparam int unsigned SRC_TA = 0;
   localparam int unsigned SRC_MNT = 1;
   localparam int unsigned SRC_HIT = 2;
@@ -16,14 +17,6 @@ package ita_tb_em_pkg;
   localparam int unsigned KEY_NEAR_BIT = 2;  // such a key with one bit flipped
   localparam int unsigned KEY_RANDOM = 3;
   localparam int unsigned KEY_FOCUS = 4;  // a key of the bucket a test aims at
-
-  // One maintenance (learn) write.
-  typedef struct {
-    em_tbl_e     tbl;
-    int unsigned idx;
-    em_entry_t   e;
-    longint      not_before;  // offered from this cycle on
-  } mnt_op_t;
 
   `include "ita_em_hash.svh"
   `include "ita_em_model.svh"
@@ -37,5 +30,7 @@ package ita_tb_em_pkg;
   `include "ita_em_test_hash.svh"
   `include "ita_em_test_reset.svh"
   `include "ita_em_test_order.svh"
-  `include "ita_em_test_mnt.svh"
+  `include "ita_em_test_learn.svh"
+  `include "ita_em_test_notify.svh"
+  `include "ita_em_test_age.svh"
 endpackage : ita_tb_em_pkg
