@@ -52,6 +52,7 @@ class ita_bmqm_disp;
   int unsigned errors = 0;
   int unsigned lat_min = 1000;
   int unsigned lat_max = 0;
+  int unsigned n_deref = 0;  // final reads of copies (deref)
   int unsigned n_hold = 0;  // read holds seen
   int unsigned n_hold_skip = 0;  // cycles after a hold in which a read was ready but not issued
   int unsigned hold_gap_min = 0;  // least cycles from one hold to the next (0: fewer than two)
@@ -169,7 +170,8 @@ class ita_bmqm_disp;
                 ));
         end
         r.f.cells.push_back(nxt);
-        sb.cell_found(r.f, nxt);
+        if (!r.f.mc) sb.cell_found(r.f, nxt);
+        else sb.mc_cell_found(r.f.parent, nxt);
       end else if (r.f.cells[r.k+1] != nxt) begin
         error($sformatf("%s: words of cell %0d give two next cells", r.f.str(), r.k));
       end
@@ -309,6 +311,7 @@ class ita_bmqm_disp;
       req.word     = 2'(r.w);
       req.free     = 1'b0;
       req.last     = r.last;
+      req.deref    = 1'b0;
       out.push_back(r);
       n_reads++;
       n_hammer++;
@@ -340,9 +343,14 @@ class ita_bmqm_disp;
       req.port     = port_t'(p);
       req.cell_ptr = f.cells[r.k];
       req.word     = 2'(r.w);
-      req.free     = (r.w + 1 == words_of(f, r.k));
+      // A copy of a multicast frame never frees a cell; its final read dereferences the
+      // frame's head cell (chapter "Buffer manager", Multicast references).
+      req.free     = !f.mc && (r.w + 1 == words_of(f, r.k));
       r.free       = req.free;
       req.last     = r.last;
+      req.deref    = f.mc && r.last;
+      req.head     = f.enq.pkt.head;
+      if (req.deref) n_deref++;
       out.push_back(r);
       n_reads++;
       if (req.free) sb.cell_freed(f, f.cells[r.k]);

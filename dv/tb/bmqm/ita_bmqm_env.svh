@@ -33,6 +33,8 @@ class ita_bmqm_env;
   int unsigned           n_resets              = 0;
   local bit              bm_done_seen;
   local bit              qm_done_seen;
+  local bit              mcr_done_seen;
+  int unsigned           init_mcr_lat          = 0;
   local int unsigned     rst_cycles            = 0;
   local bit              busy_prev             = 0;
 
@@ -95,7 +97,10 @@ class ita_bmqm_env;
   local function void check_quiet();
     if (vif.enq.vld || vif.res_credit || vif.deq_rsp.vld || vif.rd_rsp.vld ||
         vif.evt_enq.vld || vif.evt_deq.vld || vif.evt_qdrop.vld || vif.drop_ped_busy ||
-        vif.irq_exhausted || vif.irq_no_pd || vif.bm_ta_rsp.vld || vif.qm_ta_rsp.vld) begin
+        vif.irq_exhausted || vif.irq_no_pd || vif.bm_ta_rsp.vld || vif.qm_ta_rsp.vld ||
+        vif.mcr_ta_rsp.vld || vif.mc_copy.vld || vif.mc_res.vld ||
+        vif.evt_mc_copy.vld || vif.evt_mc_qdrop.vld || vif.evt_mc_drop.vld || vif.irq_mcr_drop ||
+        vif.deq_hold) begin
       error("an output pulse during reset or the init sweep");
     end
   endfunction
@@ -119,6 +124,7 @@ class ita_bmqm_env;
         ped.step(0);
         bm_done_seen = 0;
         qm_done_seen = 0;
+        mcr_done_seen = 0;
         busy_prev    = 0;
         continue;
       end
@@ -134,7 +140,11 @@ class ita_bmqm_env;
         qm_done_seen = 1;
         init_qm_lat  = vif.cyc - t_release;
       end
-      if (!(vif.bm_init_done && vif.qm_init_done)) begin
+      if (!mcr_done_seen && vif.mcr_init_done) begin
+        mcr_done_seen = 1;
+        init_mcr_lat  = vif.cyc - t_release;
+      end
+      if (!(vif.bm_init_done && vif.qm_init_done && vif.mcr_init_done)) begin
         // Nothing is offered to the units before both init sweeps are done (the units assert
         // that no descriptor, cell read or enqueue comes earlier).
         check_quiet();
@@ -200,9 +210,9 @@ class ita_bmqm_env;
   task wait_init();
     longint t0;
     t0 = vif.cyc;
-    while (!(vif.bm_init_done && vif.qm_init_done && vif.rst_n)) begin
+    while (!(vif.bm_init_done && vif.qm_init_done && vif.mcr_init_done && vif.rst_n)) begin
       @(posedge vif.clk);
-      if (vif.cyc - t0 > 2 * (ncells + npds) + 100) begin
+      if (vif.cyc - t0 > 2 * (ncells + npds + CFG.REP_ENTRIES) + 100) begin
         error("init sweep did not finish");
         return;
       end
@@ -222,6 +232,11 @@ class ita_bmqm_env;
              init_qm_lat, qm_exp, verdict(init_qm_lat == qm_exp));
     if (init_bm_lat != bm_exp) error("BM init sweep latency differs from the specification");
     if (init_qm_lat != qm_exp) error("QM init sweep latency differs from the specification");
+    $display("LATENCY reset release to MCR o_init_done: %0d cycles, specification %0d: %s",
+             init_mcr_lat, CFG.REP_ENTRIES + 1, verdict(init_mcr_lat == CFG.REP_ENTRIES + 1));
+    // Asserted in the runs that ask for it (+check_mcr_init: run smoke), printed in all.
+    if ((init_mcr_lat != CFG.REP_ENTRIES + 1) && $test$plusargs("check_mcr_init"))
+      error("MCR init sweep latency differs from the specification");
   endfunction
 
   // One table access; returns when it is answered.
@@ -297,6 +312,34 @@ class ita_bmqm_env;
     end
     if (bad_q != 0) error($sformatf("%s: %0d queues not empty in TBL_QM_QUEUE", where, bad_q));
     if (sb.live.size() != 0) error($sformatf("%s: %0d cells never freed", where, sb.live.size()));
+    // Reference state (TBL_BM_ADM: free cells 15:0, live multicast frames 63:48, release
+    // queue 79:64, finals waiting 95:80) and the replicator (TBL_MCR_STATUS: frames in the
+    // frame FIFO 7:0, a frame in the pipeline 8, init done 9), by the chapters' layouts.
+    it = new(TBL_BM_ADM, 0);
+    ta_access(it);
+    $display("LEAK CHECK %s: TBL_BM_ADM free %0d, live multicast %0d, release queue %0d, %s%0d",
+             where, it.rdata[15:0], it.rdata[63:48], it.rdata[79:64], "finals ", it.rdata[95:80]);
+    if (it.err || (int'(it.rdata[15:0]) != int'(ncells)) || (it.rdata[63:48] != 0) ||
+        (it.rdata[79:64] != 0) || (it.rdata[95:80] != 0)) begin
+      error($sformatf("%s: TBL_BM_ADM shows references or cells not returned", where));
+    end
+    it = new(TBL_MCR_STATUS, 0);
+    ta_access(it);
+    $display("LEAK CHECK %s: TBL_MCR_STATUS frames waiting %0d, busy %0d, init %0d, %s %0d %0d",
+             where, it.rdata[7:0], it.rdata[8], it.rdata[9], "frames/requests", it.rdata[47:16],
+             it.rdata[79:48]);
+    if (it.err || (it.rdata[8:0] != 0) || !it.rdata[9]) begin
+      error($sformatf("%s: TBL_MCR_STATUS shows frames in the replicator", where));
+    end
+    if (int'(vif.buf_used) != 0) error($sformatf("%s: o_buf_used = %0d", where, vif.buf_used));
+    if (sb.mc_live.size() != 0 || sb.exp_copies.size() != 0) begin
+      error($sformatf(
+            "%s: model: %0d multicast frames not released, %0d copies not seen",
+            where,
+            sb.mc_live.size(),
+            sb.exp_copies.size()
+            ));
+    end
   endtask
 
   // One measured fixed latency against the specification: the measured minimum and maximum
@@ -360,5 +403,26 @@ class ita_bmqm_env;
              sb.byp_min, sb.byp_max, SPEC_DEQ_LAT, req_byp);
     lat_line("descriptor to enqueue, frame written 64 or more cycles before", sb.d2e_n, sb.d2e_min,
              sb.d2e_max, SPEC_D2E_LAT, req_d2e);
+    lat_line("join to unicast enqueue-stage outcome", sb.j2e_n, sb.j2e_min, sb.j2e_max,
+             SPEC_J2E_LAT, 0);
+    lat_line("last word to enqueue, descriptor before, no read", sb.l2e_n, sb.l2e_min, sb.l2e_max,
+             SPEC_L2E_LAT, 0);
+    lat_line("last word to enqueue with a flush cycle, descriptor before, no read", sb.l2e_f_n,
+             sb.l2e_f_min, sb.l2e_f_max, SPEC_L2E_FLUSH_LAT, 0);
+    $write("SUMMARY multicast: %0d frames to the replicator (%0d groups), %0d joined dropped, ",
+           sb.n_mc_frames, sb.n_mc_group, sb.n_mc_join_drop);
+    $display("expected copies list %0d unicast %0d mirror %0d cpu %0d, all-excluded %0d",
+             sb.n_exp_list, sb.n_exp_uni, sb.n_exp_mir, sb.n_exp_cpu, sb.n_exp_empty);
+    $write(
+        "SUMMARY multicast: excluded ingress port %0d, ingress port kept %0d, port out of range ",
+        sb.n_excl_src, sb.n_src_kept);
+    $display("%0d; copies enqueued %0d, dropped %0d, read %0d, dereferences %0d, results %0d",
+             sb.n_excl_port, sb.n_copy_enq, sb.n_mc_qdrop, sb.n_copy_read, disp.n_deref,
+             sb.n_mc_res);
+    for (int r = 0; r < 64; r++) begin
+      if (sb.n_mc_drop[r] != 0)
+        $display("SUMMARY mc_drop %s: %0d", drop_reason_e'(r), sb.n_mc_drop[r]);
+    end
+    $display("SUMMARY dequeue holds honoured %0d", sched.n_deq_hold);
   endfunction
 endclass : ita_bmqm_env

@@ -48,6 +48,28 @@ class ita_bmqm_frame;
   int unsigned reads_total;
   int unsigned reads_done;
   bit same_cycle_deq;  // dequeued in the cycle of its enqueue
+  // Multicast (replicator chapter): a frame handed to the replicator holds its expected
+  // copies; each copy is an object of its own (mc = 1, parent = the frame) that shares the
+  // frame's bytes and cells.
+  bit mc = 0;  // this object is a copy of a multicast frame
+  ita_bmqm_frame parent = null;
+  int unsigned copy_no = 0;  // position in the frame's copy order
+  bit cand_empty = 0;  // the frame: every candidate excluded
+  int unsigned n_exp_req = 0;  // the frame: copy requests expected (excluded ones not)
+  int unsigned n_dec = 0;  // the frame: copy outcomes seen
+  int unsigned n_cenq = 0;  // the frame: copies enqueued
+  int unsigned n_cread = 0;  // the frame: copies read back
+  bit released = 0;
+  cell_ptr_t mc_head;  // head cell handed to the replicator
+  longint t_join = -1;
+  longint prev_join = -1;  // join of the frame before it
+  bit mc_cells[int];  // the frame: its cells learnt by the copies' reads
+  int unsigned n_cand = 0;  // the frame: candidates (list entries) looked at
+  qm_pkt_t exp_pkt;  // a copy: the packet the model expects (ts_enq not compared)
+  // Admission predictions of a test (unicast: one; multicast: one per copy request, in copy
+  // order); an empty list: the default configuration (every frame admitted while descriptors
+  // last).
+  drop_reason_e exp_adm[$];
 
   function new(int unsigned id, int unsigned len);
     this.id  = id;
@@ -87,6 +109,28 @@ class ita_bmqm_frame;
     desc.src_port = (meta.inj_mode == INJ_PIPELINE) ? meta.inj_port : meta.src_port;
   endfunction
 
+  // A copy of this frame to port/queue, with its own descriptor fields (set by the model).
+  function ita_bmqm_frame make_copy(int unsigned no);
+    ita_bmqm_frame c;
+    c         = new(id, len);
+    c.data    = data;
+    c.meta    = meta;
+    c.desc    = desc;
+    c.err     = 0;
+    c.mc      = 1;
+    c.parent  = this;
+    c.copy_no = no;
+    c.t_desc  = t_desc;
+    c.t_last  = t_last;
+    return c;
+  endfunction
+
+  // A multicast kind (replicator chapter, Which frames come here).
+  function bit is_mc_kind();
+    return (desc.action == ACT_GROUP) ||
+        ((desc.action == ACT_FORWARD) && (desc.mirror || desc.copy_cpu));
+  endfunction
+
   function int unsigned ncells();
     return (len + CELL_B - 1) / CELL_B;
   endfunction
@@ -107,9 +151,16 @@ class ita_bmqm_frame;
         start_lane,
         (desc.action == ACT_DROP) ? $sformatf(
             "drop %0d", desc.drop_reason
+        ) : ((desc.action == ACT_GROUP) ? $sformatf(
+            "group %0d+%0d excl %0d mir %0d cpu %0d",
+            desc.rep_base,
+            desc.rep_len,
+            desc.excl_src,
+            desc.mirror,
+            desc.copy_cpu
         ) : $sformatf(
-            "to %0d/%0d", desc.dst_port, desc.dst_queue
-        )
+            "to %0d/%0d mir %0d cpu %0d", desc.dst_port, desc.dst_queue, desc.mirror, desc.copy_cpu
+        ))
     );
   endfunction
 endclass : ita_bmqm_frame

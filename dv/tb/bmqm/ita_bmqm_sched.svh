@@ -62,7 +62,10 @@ class ita_bmqm_sched;
   endfunction
 
   // One cycle. e_vld/e_q: the enqueue of this cycle.
+  bit deq_hold_prev = 0;
+  int unsigned n_deq_hold = 0;  // dequeue holds honoured
   function void step(bit e_vld, int e_q);
+    bit hold_skip;
     int n_before;
     int pick;
     int cand[$];
@@ -74,7 +77,12 @@ class ita_bmqm_sched;
     deq_vld = 0;
     deq_q   = -1;
     pick    = -1;
-    if (vif.rst_n) begin
+    // QM's dequeue hold (chapter "Queue manager", Dequeue hold): no dequeue request in the
+    // cycle after o_deq_hold.
+    hold_skip = deq_hold_prev;
+    deq_hold_prev = vif.rst_n && (vif.deq_hold === 1'b1);
+    if (hold_skip) n_deq_hold++;
+    if (vif.rst_n && !hold_skip) begin
       if (e_vld && (force_q == e_q) && (avail[e_q] > 0)) begin
         pick = e_q;
         n_forced++;

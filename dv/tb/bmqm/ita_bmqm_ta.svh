@@ -75,9 +75,11 @@ class ita_bmqm_ta;
 
   function void sample ();
     sent_now = 0;
-    if (vif.bm_ta_rsp.vld && vif.qm_ta_rsp.vld) error("BM and QM answer in the same cycle");
+    if (int'(vif.bm_ta_rsp.vld) + int'(vif.qm_ta_rsp.vld) + int'(vif.mcr_ta_rsp.vld) > 1)
+      error("two of BM, QM and MCR answer in the same cycle");
     check_rsp(vif.bm_ta_rsp, ita_bmqm_ta_item::OWNER_BM, "BM");
     check_rsp(vif.qm_ta_rsp, ita_bmqm_ta_item::OWNER_QM, "QM");
+    check_rsp(vif.mcr_ta_rsp, ita_bmqm_ta_item::OWNER_MCR, "MCR");
     if (cur != null) begin
       if ((cur.owner == ita_bmqm_ta_item::OWNER_NONE) && (vif.cyc - cur.t_req > none_wait)) begin
         cur.done = 1;

@@ -4,7 +4,8 @@ class ita_bmqm_ta_item;
   typedef enum int unsigned {
     OWNER_BM   = 0,
     OWNER_QM   = 1,
-    OWNER_NONE = 2   // a table of another unit: neither answers
+    OWNER_MCR  = 2,
+    OWNER_NONE = 3   // a table of another unit: none answers
   } owner_e;
 
   table_id_e                  table_id;
@@ -30,7 +31,9 @@ class ita_bmqm_ta_item;
     this.wr       = wr;
     this.wdata    = wdata;
     case (table_id)
-      TBL_BM_CELL, TBL_BM_LINK, TBL_BM_STATUS: owner = OWNER_BM;
+      TBL_BM_CELL, TBL_BM_LINK, TBL_BM_STATUS, TBL_BM_QADM, TBL_BM_PADM, TBL_BM_ADM:
+      owner = OWNER_BM;
+      TBL_MCR_LIST, TBL_MCR_STATUS: owner = OWNER_MCR;
       TBL_QM_QUEUE, TBL_QM_PD: owner = OWNER_QM;
       default: owner = OWNER_NONE;
     endcase

@@ -6,44 +6,168 @@ virtual class ita_bmqm_test_base;
   typedef drop_reason_e reason_q_t[$];
 
   ita_bmqm_env env;
-  string       name;
+  string name;
   int unsigned n_frames;
-  int unsigned next_id           = 0;
-  int unsigned errors            = 0;
+  int unsigned next_id = 0;
+  int unsigned errors = 0;
   // Frame mix
-  int unsigned err_pct           = 0;  // frames with an error mark
-  int unsigned drop_pct          = 10;  // frames with an ACT_DROP descriptor
-  int unsigned hot_pct           = 40;  // frames to one of a few hot queues
-  int unsigned long_pct          = 15;  // frames above 1,518 bytes
-  int          hot          [$];
-  int unsigned max_queued        = 6;  // frames handed to the driver ahead
+  int unsigned err_pct = 0;  // frames with an error mark
+  int unsigned drop_pct = 10;  // frames with an ACT_DROP descriptor
+  int unsigned hot_pct = 40;  // frames to one of a few hot queues
+  int unsigned long_pct = 15;  // frames above 1,518 bytes
+  int hot[$];
+  int unsigned max_queued = 6;  // frames handed to the driver ahead
   // Descriptor delay after placement: 0 cycles, 1 to dly_short_max, or (dly_long_pct)
   // dly_short_max + 1 to dly_long_max
-  int unsigned dly_zero_pct      = 20;
-  int unsigned dly_long_pct      = 15;
-  int unsigned dly_short_max     = 40;
-  int unsigned dly_long_max      = 300;
+  int unsigned dly_zero_pct = 20;
+  int unsigned dly_long_pct = 15;
+  int unsigned dly_short_max = 40;
+  int unsigned dly_long_max = 300;
   // Latencies of the summary that this test must measure (cell read and dequeue: every test)
-  bit          lat_byp           = 0;  // enqueue to dequeue response through the bypass
-  bit          lat_d2e           = 0;  // descriptor to enqueue
+  bit lat_byp = 0;  // enqueue to dequeue response through the bypass
+  bit lat_d2e = 0;  // descriptor to enqueue
+  // Multicast kinds (plusarg +mc_pct): frames made ACT_GROUP, or ACT_FORWARD with mirror
+  // and/or copy to the CPU port, over replication lists the test writes through
+  // TBL_MCR_LIST before its traffic (chapter "Multicast replicator", Tables).
+  int unsigned mc_pct = 0;
+  bit lists = 0;  // write the lists even without multicast frames
+  int unsigned rep_region[$];  // entries written
+  int unsigned self_base;  // three entries, every one the port self_port
+  int unsigned self_port;
+  int unsigned oor_base;  // two entries with ports that do not exist
+  int unsigned n_mk_group = 0;
+  int unsigned n_mk_self = 0;
+  int unsigned n_mk_oor = 0;
+  int unsigned n_mk_fwd = 0;
   // Table access beside the traffic
-  bit          ta_run            = 0;
-  int unsigned n_ta_queue        = 0;
-  int unsigned n_ta_pd           = 0;
-  int unsigned n_ta_cell         = 0;
-  int unsigned n_ta_link         = 0;
-  int unsigned n_ta_err          = 0;
+  bit ta_run = 0;
+  int unsigned n_ta_queue = 0;
+  int unsigned n_ta_pd = 0;
+  int unsigned n_ta_cell = 0;
+  int unsigned n_ta_link = 0;
+  int unsigned n_ta_err = 0;
   // The same reads, counted only when frames were in flight at the request
-  int unsigned n_ta_queue_tr     = 0;
-  int unsigned n_ta_pd_tr        = 0;
-  int unsigned n_ta_cell_tr      = 0;
-  int unsigned n_ta_link_tr      = 0;
+  int unsigned n_ta_queue_tr = 0;
+  int unsigned n_ta_pd_tr = 0;
+  int unsigned n_ta_cell_tr = 0;
+  int unsigned n_ta_link_tr = 0;
 
   function new(string name, ita_bmqm_env env, int unsigned n_frames);
     this.name     = name;
     this.env      = env;
     this.n_frames = n_frames;
     for (int i = 0; i < 3; i++) hot.push_back($urandom_range(0, env.tq - 1));
+    void'($value$plusargs("mc_pct=%d", mc_pct));
+  endfunction
+
+  // A replication-list entry by the chapter's layout: bits 3:0 port, 4 untagged, 16:5 VID,
+  // 17 routed, 29:18 next hop.
+  static function int unsigned mk_entry(int unsigned port, bit untagged, int unsigned vid,
+                                        bit routed, int unsigned nhop);
+    return (port & 'hf) | (int'(untagged) << 4) | ((vid & 'hfff) << 5) | (int'(routed) << 17) |
+        ((nhop & 'hfff) << 18);
+  endfunction
+
+  function int unsigned rand_entry();
+    int unsigned port;
+    if ($urandom_range(0, 99) < 4) port = $urandom_range(CFG.NPORTS + 1, 15);
+    else port = $urandom_range(0, CFG.NPORTS);
+    return mk_entry(port, $urandom_range(0, 1), $urandom, $urandom_range(0, 1), $urandom);
+  endfunction
+
+  task write_entry(int unsigned a, int unsigned ent);
+    ita_bmqm_ta_item it;
+    it = new(TBL_MCR_LIST, a, 1, TA_DATA_W'(ent));
+    env.ta_access(it);
+    if (it.err) error($sformatf("TBL_MCR_LIST write of entry %0d answered err", a));
+    env.sb.rep[a] = ent;
+  endtask
+
+  // Random lists over the whole list RAM (Lab-min) or its first 192 and last 64 entries
+  // (Edge-switch: groups that wrap at the end of the RAM), a group of three entries of one
+  // port (with excl_src, from that port: every candidate excluded) and one of two ports that
+  // do not exist; then a few entries read back.
+  task program_lists();
+    ita_bmqm_ta_item it;
+    int unsigned     n;
+    int unsigned     a;
+    n = CFG.REP_ENTRIES;
+    rep_region.delete();
+    for (int unsigned i = 0; i < n; i++) begin
+      if (n <= 256 || i < 192 || i >= n - 64) rep_region.push_back(i);
+    end
+    foreach (rep_region[i]) write_entry(rep_region[i], rand_entry());
+    self_port = $urandom_range(0, CFG.NPORTS - 1);
+    self_base = (n <= 256) ? n - 6 : 100;
+    for (int i = 0; i < 3; i++) begin
+      write_entry(self_base + i, mk_entry(self_port, $urandom_range(0, 1), $urandom, 0, 0));
+    end
+    oor_base = self_base + 3;
+    for (int i = 0; i < 2; i++) begin
+      write_entry(oor_base + i, mk_entry($urandom_range(CFG.NPORTS + 1, 15), 0, $urandom, 0, 0));
+    end
+    for (int i = 0; i < 8; i++) begin
+      a  = rep_region[$urandom_range(0, rep_region.size()-1)];
+      it = new(TBL_MCR_LIST, a);
+      env.ta_access(it);
+      if (it.err || (it.rdata != TA_DATA_W'(env.sb.rep[a]))) begin
+        error($sformatf(
+              "TBL_MCR_LIST[%0d] read %0h err %0d, written %0h", a, it.rdata, it.err, env.sb.rep[a]
+              ));
+      end
+    end
+    // An index out of range and a write to TBL_MCR_STATUS answer err.
+    it = new(TBL_MCR_LIST, n);
+    env.ta_access(it);
+    if (!it.err) error("TBL_MCR_LIST index out of range answered without err");
+    it = new(TBL_MCR_STATUS, 0, 1, '1);
+    env.ta_access(it);
+    if (!it.err) error("TBL_MCR_STATUS write answered without err");
+    $display("LISTS %0d replication-list entries written, self group %0d (port %0d), %s %0d",
+             rep_region.size(), self_base, self_port, "group of missing ports", oor_base);
+  endtask
+
+  // Make f a multicast kind: a group (random, the self group from its port, or the group of
+  // missing ports), with mirror and copy to the CPU port now and then, or a forwarded frame
+  // with mirror and/or copy to the CPU port.
+  function void make_mc(ita_bmqm_frame f);
+    int unsigned r;
+    int unsigned lmax;
+    f.desc.mirror    = ($urandom_range(0, 99) < 15);
+    f.desc.copy_cpu  = ($urandom_range(0, 99) < 15);
+    f.desc.mir_port  = port_t'($urandom_range(0, CFG.NPORTS));
+    f.desc.mir_queue = queue_t'($urandom_range(0, env.nq - 1));
+    r = $urandom_range(0, 99);
+    if (r < 70) begin
+      f.desc.action   = ACT_GROUP;
+      f.desc.excl_src = $urandom_range(0, 1);
+      lmax            = (CFG.REP_ENTRIES < 12) ? CFG.REP_ENTRIES : 12;
+      if (r < 8) begin
+        f.set_src(self_port);
+        f.desc.rep_base = rep_idx_t'(self_base);
+        f.desc.rep_len  = 3;
+        n_mk_self++;
+      end else if (r < 12) begin
+        f.desc.rep_base = rep_idx_t'(oor_base);
+        f.desc.rep_len  = 2;
+        n_mk_oor++;
+      end else begin
+        f.desc.rep_base = rep_idx_t'(rep_region[$urandom_range(0, rep_region.size()-1)]);
+        f.desc.rep_len  = $urandom_range(1, lmax);
+      end
+      n_mk_group++;
+    end else begin
+      f.desc.action = ACT_FORWARD;
+      if (!f.desc.mirror && !f.desc.copy_cpu) begin
+        if ($urandom_range(0, 1)) f.desc.mirror = 1;
+        else f.desc.copy_cpu = 1;
+      end
+      n_mk_fwd++;
+    end
+    // A priority-tagged frame (outer tag with VID 0) now and then.
+    f.desc.prio_tag = f.desc.present[HDR_VLAN0] && ($urandom_range(0, 3) == 0);
+    // The resolver sets TRAP_COPY for a copy to the CPU port of a forwarded frame.
+    if (f.desc.copy_cpu && $urandom_range(0, 1)) f.desc.trap_reason = TRAP_COPY;
   endfunction
 
   pure virtual task body();
@@ -88,9 +212,9 @@ virtual class ita_bmqm_test_base;
 
   // The drop reasons a descriptor from the resolver carries: those of the resolver chapter's
   // precedence (malformed, inject header, unknown VLAN, VLAN filter, source discard, routing,
-  // discard entry, same port, replication) and DROP_NO_ROUTE, which the chapter names for
-  // the prefix engine; DROP_TTL_EXPIRED and DROP_EMPTY_GROUP, which the shared package
-  // reserves for the lookups of a later release. The buffer manager passes any of them on.
+  // discard entry, same port, empty group) and the prefix engine's and routing drops
+  // (DROP_NO_ROUTE, DROP_NEXT_HOP, DROP_TTL_EXPIRED, DROP_IP_EXCEPTION). The buffer manager
+  // passes any of them on.
   function reason_q_t rsv_reasons();
     return
     '{
@@ -103,9 +227,9 @@ virtual class ita_bmqm_test_base;
         DROP_DISCARD_ENTRY,
         DROP_SAME_PORT,
         DROP_EMPTY_GROUP,
-        DROP_NO_ROUTE,
+        DROP_NEXT_HOP,
         DROP_TTL_EXPIRED,
-        DROP_EMPTY_GROUP
+        DROP_IP_EXCEPTION
     }
     ;
   endfunction
@@ -140,6 +264,7 @@ virtual class ita_bmqm_test_base;
     f = new(next_id++, (len < 0) ? rand_len() : len);
     f.set_src($urandom_range(0, CFG.NPORTS));
     set_forward(f, rand_queue());
+    if (!plain && (mc_pct > 0) && ($urandom_range(0, 99) < mc_pct)) make_mc(f);
     if (!plain && ($urandom_range(0, 99) < drop_pct)) set_drop(f);
     if (!plain && ($urandom_range(0, 99) < err_pct)) set_err(f, $urandom_range(0, 1));
     r = $urandom_range(0, 99);
@@ -163,7 +288,8 @@ virtual class ita_bmqm_test_base;
   task wait_admitted(longint limit = 500000);
     longint t0;
     t0 = env.vif.cyc;
-    while (!env.drv.idle() || env.sb.adm_q.size() != 0) begin
+    while (!env.drv.idle() || env.sb.adm_q.size() != 0 || env.sb.uc_q.size() != 0 ||
+           env.sb.exp_copies.size() != 0) begin
       @(posedge env.vif.clk);
       if (env.vif.cyc - t0 > limit) begin
         error("frames not admitted");
@@ -295,7 +421,8 @@ virtual class ita_bmqm_test_base;
     n_ta_pd++;
     if (it.in_flight) n_ta_pd_tr++;
     if (it.err || (d.head != f.enq.pkt.head) || (d.ncells != f.enq.pkt.ncells) ||
-        (d.len != len_t'(f.len)) || d.mcast || (d.src_port != f.desc.src_port) ||
+        (d.len != len_t'(f.len)) || (d.mcast != f.enq.pkt.mcast) ||
+        (d.src_port != f.desc.src_port) ||
         (d.ts_in != f.desc.ts) || (d.ts_enq != ts_t'(f.t_adm)) || (d.rsvd != 0) ||
         ((nxt >= 0) && (int'(d.next) != nxt))) begin
       error({
@@ -375,6 +502,7 @@ virtual class ita_bmqm_test_base;
   endtask
 
   task run();
+    if (mc_pct > 0 || lists) program_lists();
     body();
     env.drain();
     env.leak_check("end of run");

@@ -84,5 +84,11 @@ class ita_bmqm_test_errors extends ita_bmqm_test_base;
             ));
     require(env.sb.n_ped_pass >= 20 && env.ped.n_held > 0,
             "editor drop events passed and held behind BM drops");
+    if (mc_pct > 0) begin
+      $display("SUMMARY multicast frames with an error mark after two or more cells: %0d",
+               env.sb.n_err_mc);
+      require(env.sb.n_err_mc > 0 && env.sb.n_mc_join_drop > 0,
+              "error marks on the last word of multicast frames after two or more cells");
+    end
   endfunction
 endclass : ita_bmqm_test_errors

@@ -135,6 +135,9 @@ class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
     f.close_after = 1;
     f.desc_hold = 1;
     f.free_before = got;
+    // With multicast kinds in the run, the frame that runs out is one of them (exhaustion in
+    // the middle of a multicast frame: no copy, no reference, every written cell back).
+    if (mc_pct > 0) make_mc(f);
     if (kind == 1) set_err(f, $urandom_range(0, 1));
     if (kind == 2) set_drop(f);
     $display("EXHAUST scenario %0d: %0d cells left, frame %0d needs %0d", kind, rem, f.id,
@@ -253,5 +256,9 @@ class ita_bmqm_test_exhaust extends ita_bmqm_test_base;
     require(n_exact > 0 && n_zero > 0, "last free cells used, and no free cell at a frame's start");
     require(env.sb.n_drop[DROP_BUF_EXHAUSTED] >= 2, "DROP_BUF_EXHAUSTED with its queue drop");
     if (env.npds < env.ncells) require(n_nopd > 0, "DROP_NO_DESCRIPTOR");
+    if (mc_pct > 0) begin
+      $display("SUMMARY multicast kinds exhausted in the middle: %0d", env.sb.n_exh_mid_mc);
+      require(env.sb.n_exh_mid_mc >= 3, "multicast frames exhausted in their middle, 3 times");
+    end
   endfunction
 endclass : ita_bmqm_test_exhaust

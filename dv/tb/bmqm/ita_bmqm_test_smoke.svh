@@ -99,7 +99,7 @@ class ita_bmqm_test_smoke extends ita_bmqm_test_base;
         env.drv.hold = 0;
         wait_frame(f);
         if (f.t_adm < 0) continue;
-        exp = f.flush ? 4 : 3;
+        exp = f.flush ? SPEC_L2E_FLUSH_LAT : SPEC_L2E_LAT;
         if (f.flush != fl) error("flush case not built as intended");
         if (f.t_adm - f.t_last != exp) begin
           error({
@@ -113,10 +113,10 @@ class ita_bmqm_test_smoke extends ita_bmqm_test_base;
         else minmax(f.t_adm - f.t_last, n_l2e, l2e_lo, l2e_hi);
       end
     end
-    env.lat_line("last word to enqueue, descriptor first, no flush cycle", n_l2e, l2e_lo, l2e_hi, 3,
-                 1);
+    env.lat_line("last word to enqueue, descriptor first, no flush cycle", n_l2e, l2e_lo, l2e_hi,
+                 SPEC_L2E_LAT, 1);
     env.lat_line("last word to enqueue, descriptor first, with the flush cycle", n_l2e_flush,
-                 l2ef_lo, l2ef_hi, 4, 1);
+                 l2ef_lo, l2ef_hi, SPEC_L2E_FLUSH_LAT, 1);
     // Enqueue to dequeue response through the bypass of an empty queue.
     env.disp.stall = 0;
     for (int i = 0; i < 4; i++) begin

@@ -1,11 +1,13 @@
-// ita_tb_bmqm: testbench top of the buffer manager ita_bm and the queue manager ita_qm,
-// connected as at the top level (BM's enqueue to QM, QM's free-descriptor count to BM).
+// ita_tb_bmqm: testbench top of the buffer manager ita_bm, the multicast replicator ita_mcr
+// and the queue manager ita_qm, connected as at the top level (BM's enqueue to QM, QM's
+// free-descriptor count and occupancy to BM, BM's join to the replicator, its copy requests
+// to BM's enqueue stage and BM's results back).
 //
 // Function: the environment (ita_bmqm_env) plays the parser, resolver, scheduler,
-// dispatcher, editor events and table-access master around the two units; the probe
+// dispatcher, editor events and table-access master around the three units; the probe
 // ita_tb_bmqm_probe checks the bank rule on BM's bank RAM ports. Plusargs:
-//   +test=smoke|random|sameq|exhaust|errors|reset|bank|claim  +seed=N  +frames=N
-//   +max_cycles=N
+//   +test=smoke|random|sameq|exhaust|errors|reset|bank|claim|mcast|adm|bound  +seed=N
+//   +frames=N  +max_cycles=N  +mc_pct=N (percent of multicast kinds)
 // A run ends with "TEST PASSED", or "TEST FAILED" and a non-zero exit; the cycle watchdog
 // and the progress watchdog fail a run that does not end.
 module ita_tb_bmqm;
@@ -24,9 +26,12 @@ module ita_tb_bmqm;
   always @(posedge clk) cyc <= cyc + 1;
   assign vif.cyc = cyc;
 
-  ts_t                      ts;
-  logic    [CFG.CORE_W-1:0] rd_data;
-  pd_cnt_t [        TQ-1:0] q_pkts;
+  ts_t                            ts;
+  logic      [    CFG.CORE_W-1:0] rd_data;
+  pd_cnt_t   [            TQ-1:0] q_pkts;
+  // QM's occupancy for BM's admission, connected as at the top level
+  cell_cnt_t [            TQ-1:0] q_cells;
+  cell_cnt_t [all_ports(CFG)-1:0] port_cells;
   assign ts = ts_t'(cyc);
   assign vif.rd_data = {{(8 * MAX_CORE_B - CFG.CORE_W) {1'b0}}, rd_data};
   always_comb begin
@@ -48,6 +53,14 @@ module ita_tb_bmqm;
       .o_res_credit       (vif.res_credit),
       .o_enq              (vif.enq),
       .i_pd_free          (vif.pd_free),
+      .i_q_cells          (q_cells),
+      .i_port_cells       (port_cells),
+      .o_buf_used         (vif.buf_used),
+      .o_mc_frm           (vif.mc_frm),
+      .i_mc_frm_rdy       (vif.mc_frm_rdy),
+      .i_mc_copy          (vif.mc_copy),
+      .o_mc_copy_rdy      (vif.mc_copy_rdy),
+      .o_mc_res           (vif.mc_res),
       .i_rd_req           (vif.rd_req),
       .o_rd_rsp           (vif.rd_rsp),
       .o_rd_data          (rd_data),
@@ -63,22 +76,45 @@ module ita_tb_bmqm;
       .o_init_done        (vif.bm_init_done)
   );
 
+  // The replicator between BM's join and BM's enqueue stage, as at the top level.
+  ita_mcr #(
+      .CFG(CFG)
+  ) u_mcr (
+      .i_clk      (clk),
+      .i_rst_n    (vif.rst_n),
+      .i_frm      (vif.mc_frm),
+      .o_frm_rdy  (vif.mc_frm_rdy),
+      .o_copy     (vif.mc_copy),
+      .i_copy_rdy (vif.mc_copy_rdy),
+      .i_res      (vif.mc_res),
+      .i_ta_req   (vif.ta_req),
+      .o_ta_rsp   (vif.mcr_ta_rsp),
+      .o_evt_copy (vif.evt_mc_copy),
+      .o_evt_qdrop(vif.evt_mc_qdrop),
+      .o_evt_drop (vif.evt_mc_drop),
+      .o_irq_drop (vif.irq_mcr_drop),
+      .o_init_done(vif.mcr_init_done)
+  );
+
   ita_qm #(
       .CFG(CFG)
   ) u_qm (
-      .i_clk      (clk),
-      .i_rst_n    (vif.rst_n),
-      .i_ts       (ts),
-      .i_enq      (vif.enq),
-      .o_pd_free  (vif.pd_free),
-      .i_deq      (vif.deq),
-      .o_deq_rsp  (vif.deq_rsp),
-      .o_q_pkts   (q_pkts),
-      .o_evt_enq  (vif.evt_enq),
-      .o_evt_deq  (vif.evt_deq),
-      .i_ta_req   (vif.ta_req),
-      .o_ta_rsp   (vif.qm_ta_rsp),
-      .o_init_done(vif.qm_init_done)
+      .i_clk       (clk),
+      .i_rst_n     (vif.rst_n),
+      .i_ts        (ts),
+      .i_enq       (vif.enq),
+      .o_pd_free   (vif.pd_free),
+      .i_deq       (vif.deq),
+      .o_deq_rsp   (vif.deq_rsp),
+      .o_q_pkts    (q_pkts),
+      .o_q_cells   (q_cells),
+      .o_port_cells(port_cells),
+      .o_deq_hold  (vif.deq_hold),
+      .o_evt_enq   (vif.evt_enq),
+      .o_evt_deq   (vif.evt_deq),
+      .i_ta_req    (vif.ta_req),
+      .o_ta_rsp    (vif.qm_ta_rsp),
+      .o_init_done (vif.qm_init_done)
   );
 
   // Bank rule, on BM's bank RAM ports (and the writer's request and the free counts).
@@ -101,6 +137,7 @@ module ita_tb_bmqm;
       .o_err         (vif.pr_err),
       .o_wr_beside_rd(vif.pr_wr_beside_rd),
       .o_held        (vif.pr_held),
+      .o_held_max    (vif.pr_held_max),
       .o_held_win    (vif.pr_held_win),
       .o_queued      (vif.pr_queued),
       .o_pref        (vif.pr_pref),
@@ -170,6 +207,21 @@ module ita_tb_bmqm;
       end
       "claim": begin
         ita_bmqm_test_claim c;
+        c = new(env, frames);
+        t = c;
+      end
+      "mcast": begin
+        ita_bmqm_test_mcast c;
+        c = new(env, frames);
+        t = c;
+      end
+      "adm": begin
+        ita_bmqm_test_adm c;
+        c = new(env, frames);
+        t = c;
+      end
+      "bound": begin
+        ita_bmqm_test_bound c;
         c = new(env, frames);
         t = c;
       end

@@ -21,14 +21,23 @@ package ita_tb_bmqm_pkg;
   // Fixed figures of the chapters, typed in here rather than taken from the units' packages:
   // cell read latency 3 ("Buffer manager", Interfaces; "Interfaces between units"), dequeue
   // latency 2 ("Queue manager", Pipeline and latency), a table access claims its bank after
-  // 16 cycles ("Buffer manager", Hazards), descriptor to enqueue 2 ("Buffer manager",
-  // Pipeline and latency), at least 32 cycles from one read hold to the next ("Buffer manager",
-  // Read hold, Spacing).
+  // 16 cycles ("Buffer manager", Hazards), descriptor to enqueue 4, last word to enqueue 5
+  // (6 with a flush cycle), join to o_res_credit 1 and to o_enq 3, copy request to its
+  // result 3 ("Buffer manager", Pipeline and latency; Enqueue stage and admission), at least
+  // 32 cycles from one read hold to the next ("Buffer manager", Read hold, Spacing), the
+  // wait bound of a held write, a walker step and a final, 96 cycles ("Buffer manager", Wait
+  // bounds), reset release to the replicator's o_init_done REP_ENTRIES + 1 ("Multicast
+  // replicator", Pipeline and latency).
   localparam int unsigned SPEC_RD_LAT = 3;
   localparam int unsigned SPEC_DEQ_LAT = 2;
   localparam int unsigned SPEC_TA_WAIT = 16;
-  localparam int unsigned SPEC_D2E_LAT = 2;
+  localparam int unsigned SPEC_D2E_LAT = 4;
+  localparam int unsigned SPEC_L2E_LAT = 5;
+  localparam int unsigned SPEC_L2E_FLUSH_LAT = 6;
+  localparam int unsigned SPEC_J2E_LAT = 3;
+  localparam int unsigned SPEC_MC_RES_LAT = 3;
   localparam int unsigned SPEC_HOLD_GAP = 32;
+  localparam int unsigned SPEC_CLAIM_MAX = 96;
 
   typedef class ita_bmqm_sb;
   typedef class ita_bmqm_res;
@@ -56,4 +65,7 @@ package ita_tb_bmqm_pkg;
   `include "ita_bmqm_test_reset.svh"
   `include "ita_bmqm_test_bank.svh"
   `include "ita_bmqm_test_claim.svh"
+  `include "ita_bmqm_test_mcast.svh"
+  `include "ita_bmqm_test_adm.svh"
+  `include "ita_bmqm_test_bound.svh"
 endpackage : ita_tb_bmqm_pkg

@@ -24,34 +24,35 @@ module ita_tb_bmqm_probe
     // Cycles a table access waits before it may claim a bank (the chapter's figure, 16)
     parameter int unsigned TA_WAIT = 16
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // Bank RAM ports
-    input  logic         [             1:0] i_bk_ce,
-    input  logic         [             1:0] i_bk_we,
-    input  logic         [baddr_w(CFG)-1:0] i_bk_addr     [2],
+    input logic [1:0] i_bk_ce,
+    input logic [1:0] i_bk_we,
+    input logic [baddr_w(CFG)-1:0] i_bk_addr[2],
     // Cell read request of the cycle
-    input  cell_rd_req_t                    i_rd_req,
+    input cell_rd_req_t i_rd_req,
     // Writer: a cell word wants a bank, and it starts a new cell
-    input  logic                            i_w_req,
-    input  logic                            i_w_new,
+    input logic i_w_req,
+    input logic i_w_new,
     // Table access granted on a bank
-    input  logic                            i_t_go,
-    input  logic                            i_t_bank,
+    input logic i_t_go,
+    input logic i_t_bank,
     // Free cells per bank
-    input  logic         [   bidx_w(CFG):0] i_fl_count    [2],
+    input logic [bidx_w(CFG):0] i_fl_count[2],
     // Table-access requests (to see when a cell access was asked for)
-    input  ta_req_t                         i_ta_req,
+    input ta_req_t i_ta_req,
     // Counters
-    output int unsigned                     o_err,
-    output int unsigned                     o_wr_beside_rd,
-    output int unsigned                     o_held,
-    output int unsigned                     o_held_win,
-    output int unsigned                     o_queued,
-    output int unsigned                     o_pref,
-    output int unsigned                     o_words,
-    output int unsigned                     o_writes,
-    output int unsigned                     o_ta_claims
+    output int unsigned o_err,
+    output int unsigned o_wr_beside_rd,
+    output int unsigned o_held,
+    output int unsigned o_held_max,  // longest run of held cycles of a write
+    output int unsigned o_held_win,
+    output int unsigned o_queued,
+    output int unsigned o_pref,
+    output int unsigned o_words,
+    output int unsigned o_writes,
+    output int unsigned o_ta_claims
 );
 
   localparam int unsigned WPC = words_per_cell(CFG);
@@ -74,6 +75,8 @@ module ita_tb_bmqm_probe
   int unsigned           n_err = 0;
   int unsigned           n_wr_beside_rd = 0;
   int unsigned           n_held = 0;
+  int unsigned           held_run = 0;
+  int unsigned           held_max = 0;
   int unsigned           n_held_win = 0;
   int unsigned           n_queued = 0;
   int unsigned           n_pref = 0;
@@ -87,6 +90,7 @@ module ita_tb_bmqm_probe
   assign o_err          = n_err;
   assign o_wr_beside_rd = n_wr_beside_rd;
   assign o_held         = n_held;
+  assign o_held_max     = held_max;
   assign o_held_win     = n_held_win;
   assign o_queued       = n_queued;
   assign o_pref         = n_pref;
@@ -124,6 +128,7 @@ module ita_tb_bmqm_probe
     logic           ta_aged;
     p_cyc++;
     if (!i_rst_n) begin
+      held_run = 0;
       p_rd_vld <= 1'b0;
       p_held   <= 1'b0;
       p_cnt[0] <= '0;
@@ -199,6 +204,12 @@ module ita_tb_bmqm_probe
           end
           cur_addr <= i_bk_addr[wb];
         end
+      end
+      if (i_w_req && !wrote) begin
+        held_run++;
+        if (held_run > held_max) held_max = held_run;
+      end else begin
+        held_run = 0;
       end
       if (i_w_req && !wrote) begin
         n_held++;
