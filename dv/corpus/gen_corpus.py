@@ -69,6 +69,34 @@ File format (one record per frame, lines in this order, all numbers hexadecimal)
 The present vector uses the bit positions of the package's hdr_bit_e (ETH 0, VLAN0 1, VLAN1 2,
 MPLS0 3, MPLS1 4, IPV4 5, IPV6 6, EXT0 7, EXT1 8, TCP 9, UDP 10, PAYLOAD 11) and mal_cause the
 encoding of malformed_e (NONE 0, VERSION 1, IHL 2, LENGTH 3, TRUNCATED 4, CHECKSUM 5).
+
+Editor corpus (tests/cases/ped_corpus.txt, its own seed; the prs corpus above is unchanged)
+  Input frames and the edited frames the packet editor must send for them (the specification:
+  the packet editor chapter, "Editor" and "Next-hop rewrite half").  Each input frame is built
+  by scapy from a header list (0 to 2 VLAN tags, 0 to 2 MPLS labels, IPv4 / IPv6 with UDP or
+  another EtherType, a payload); the edit rules of the chapter are applied to that list
+  (function ped_edit(), the generator's own implementation), and scapy builds the expected
+  output frame from the edited list, computing the IPv4 header checksum itself (the editor
+  updates it incrementally; a full computation by scapy must give the same value).
+  Record format (numbers hexadecimal unless said):
+  F <index> <length> <name>           index and length in decimal
+  D <hex bytes>                       input frame, up to 64 bytes a line
+  P <present> <off_vlan0> <off_vlan1> <off_mpls0> <off_mpls1> <off_l3>
+                                      the descriptor's presence vector and offsets
+  R <routed> <nhop> <vlan_op> <vlan_vid> <vlan_pcp> <vlan1_op> <vlan1_vid>
+                                      rewrite_t fields (vlan_op_e: 0 none 1 push 2 pop 3 rewrite)
+  N <half0> <half1>                   the next hop's rewrite half, the two table-access words
+                                      (half 0: 47:0 dmac, 95:48 smac, 96 smac_router; half 1:
+                                      19:0 label0, 39:20 label1, 41:40 mpls_op, 42 push2,
+                                      45:43 tc, 46 tc_set, 54:47 ttl, 55 ttl_set, 67:56 evid,
+                                      68 evid_en, 69 evid_untag)
+  H <hdr_len>                         decimal: input bytes the edit reads or changes; bytes
+                                      from hdr_len on move unchanged by the length change
+  X <length>                          decimal: length of the expected frame
+  Y <hex bytes>                       expected output frame, up to 64 bytes a line
+  E                                   end of the record
+  The file has one "M <router_mac>" line (the ROUTER_MAC register) before the first record;
+  the last line is "Z <number of records>".
 """
 
 import argparse
@@ -946,6 +974,275 @@ def generate():
     check_coverage(g.frames)
     return render(g.frames)
 
+# ---------------------------------------------------------------------------------------------
+# editor corpus
+# ---------------------------------------------------------------------------------------------
+PED_SEED = 20261219
+ROUTER_MAC = 0x02AB_CD00_0001
+VOP_NONE, VOP_PUSH, VOP_POP, VOP_REWRITE = 0, 1, 2, 3
+MOP_NONE, MOP_PUSH, MOP_POP, MOP_SWAP = 0, 1, 2, 3
+HDR = {"ETH": 0, "VLAN0": 1, "VLAN1": 2, "MPLS0": 3, "MPLS1": 4, "IPV4": 5, "IPV6": 6,
+       "UDP": 10}
+
+
+def dec(x):
+    return x - 1 if x > 0 else 0
+
+
+def mac_str(v):
+    return ":".join("%02x" % ((v >> (8 * (5 - i))) & 0xFF) for i in range(6))
+
+
+def build_frame(h):
+    """scapy frame of a header list h: da, sa, tags [(tpid, pcp, dei, vid)], labels
+    [(label, tc, s, ttl)], l3 ("v4", "v6", None), ip fields, payload bytes, ethertype."""
+    p = Ether(dst=mac_str(h["da"]), src=mac_str(h["sa"]))
+    for tpid, pcp, dei, vid in h["tags"]:
+        p = p / (Dot1AD if tpid == 0x88A8 else Dot1Q)(prio=pcp, id=dei, vlan=vid)
+    if h["labels"]:
+        for label, tc, sb, ttl in h["labels"]:
+            p = p / MPLS(label=label, cos=tc, s=sb, ttl=ttl)
+    if h["l3"] == "v4":
+        p = p / IP(src=h["src"], dst=h["dst"], ttl=h["ttl"], chksum=h.get("chksum")) / \
+            UDP(sport=h["sport"], dport=h["dport"], chksum=0)
+    elif h["l3"] == "v6":
+        p = p / IPv6(src=h["src"], dst=h["dst"], hlim=h["ttl"]) / \
+            UDP(sport=h["sport"], dport=h["dport"], chksum=0)
+    raw = bytes(p / Raw(h["payload"])) if h["payload"] else bytes(p)
+    if not h["labels"] and h["l3"] is None:
+        # another EtherType after the tags
+        n = 12 + 4 * len(h["tags"])
+        raw = raw[:n] + h["ethertype"].to_bytes(2, "big") + raw[n + 2:]
+    return raw
+
+
+def ped_edit(h, rw, nh):
+    """The chapter's edit rules on a header list; returns the output header list."""
+    o = dict(h)
+    o["tags"] = list(h["tags"])
+    o["labels"] = list(h["labels"])
+    asks = rw["routed"] or rw["vlan_op"] != VOP_NONE or rw["vlan1_op"] != VOP_NONE
+    if not asks:
+        return o
+    routed = rw["routed"]
+    has_t0 = len(h["tags"]) >= 1
+    has_t1 = len(h["tags"]) >= 2
+    ip = h["l3"] is not None
+    has_m = len(h["labels"]) >= 1
+    bottom = len(h["labels"]) == 1
+    if routed:
+        o["da"] = nh["dmac"]
+        o["sa"] = ROUTER_MAC if nh["smac_router"] else nh["smac"]
+    if routed and nh["evid_en"]:
+        if has_t0:
+            op0 = VOP_POP if nh["evid_untag"] else VOP_REWRITE
+        else:
+            op0 = VOP_NONE if nh["evid_untag"] else VOP_PUSH
+        vid0 = nh["evid"]
+    else:
+        op0, vid0 = rw["vlan_op"], rw["vlan_vid"]
+    op1, vid1 = rw["vlan1_op"], rw["vlan1_vid"]
+    t0 = h["tags"][0] if has_t0 else None
+    t1 = h["tags"][1] if has_t1 else None
+    if t0 and op0 == VOP_REWRITE:
+        t0 = (t0[0], t0[1], t0[2], vid0)
+    if t1 and op1 == VOP_REWRITE:
+        t1 = (t1[0], t1[1], t1[2], vid1)
+    if op0 == VOP_POP:
+        t0 = None
+    if op1 == VOP_POP:
+        t1 = None
+    n1 = (0x8100, rw["vlan_pcp"], 0, vid1) if op1 == VOP_PUSH else None
+    if op0 == VOP_PUSH:
+        rest = [t for t in (n1, t0, t1) if t]
+        n0 = (0x88A8 if len(rest) + 1 >= 2 else 0x8100, rw["vlan_pcp"], 0, vid0)
+        o["tags"] = [n0] + rest
+    else:
+        o["tags"] = [t for t in (t0, n1, t1) if t]
+    ip_edit = False
+    mop = nh["mpls_op"] if routed else MOP_NONE
+    if mop == MOP_PUSH:
+        top = h["labels"][0] if has_m else None
+        tc = nh["tc"] if nh["tc_set"] else (top[1] if top else 0)
+        ip_edit = routed and ip and not has_m
+        if nh["ttl_set"]:
+            ttl = nh["ttl"]
+        elif top:
+            ttl = dec(top[3])
+        elif ip:
+            ttl = dec(h["ttl"])
+        else:
+            ttl = 255
+        labels = [nh["label0"], nh["label1"]] if nh["push2"] else [nh["label0"]]
+        pushed = [(lab, tc, int(i == len(labels) - 1 and not has_m), ttl)
+                  for i, lab in enumerate(labels)]
+        o["labels"] = pushed + o["labels"]
+    elif mop == MOP_SWAP and has_m:
+        top = h["labels"][0]
+        o["labels"][0] = (nh["label0"], nh["tc"] if nh["tc_set"] else top[1], top[2],
+                          dec(top[3]))
+    elif mop == MOP_POP and has_m and (not bottom or ip):
+        o["labels"] = o["labels"][1:]
+        ip_edit = routed and ip and bottom
+    else:
+        ip_edit = routed and ip and not has_m
+    if ip_edit and not (h["l3"] == "v4" and h["ttl"] == 0):
+        o["ttl"] = dec(h["ttl"])
+        o["chksum"] = None  # scapy computes the header checksum of the edited header
+    return o
+
+
+def nh_words(nh):
+    h0 = nh["dmac"] | (nh["smac"] << 48) | (nh["smac_router"] << 96)
+    h1 = (nh["label0"] | (nh["label1"] << 20) | (nh["mpls_op"] << 40) | (nh["push2"] << 42) |
+          (nh["tc"] << 43) | (nh["tc_set"] << 46) | (nh["ttl"] << 47) | (nh["ttl_set"] << 55) |
+          (nh["evid"] << 56) | (nh["evid_en"] << 68) | (nh["evid_untag"] << 69))
+    return h0, h1
+
+
+def ped_cases():
+    rnd = random.Random(PED_SEED)
+    recs = []
+    shapes = [(nt, nl, l3) for nt in range(3) for nl in range(3) for l3 in ("v4", "v6", None)]
+    big = [1518, 2048]
+
+    def rnd_nh(mop):
+        return {"dmac": rnd.getrandbits(48), "smac": rnd.getrandbits(48),
+                "smac_router": rnd.randint(0, 1), "label0": rnd.getrandbits(20),
+                "label1": rnd.getrandbits(20), "mpls_op": mop, "push2": rnd.randint(0, 1),
+                "tc": rnd.randint(0, 7), "tc_set": rnd.randint(0, 1), "ttl": rnd.randint(0, 255),
+                "ttl_set": rnd.randint(0, 1), "evid": rnd.randint(0, 4095),
+                "evid_en": int(rnd.random() < 0.3), "evid_untag": rnd.randint(0, 1)}
+
+    k = 0
+    for si, (nt, nl, l3) in enumerate(shapes):
+        for variant in range(8):
+            tags = []
+            for i in range(nt):
+                tpid = (0x88A8 if rnd.randint(0, 1) else 0x8100) if i == 0 else 0x8100
+                tags.append((tpid, rnd.randint(0, 7), rnd.randint(0, 1), rnd.randint(0, 4095)))
+            labels = [(rnd.randint(16, (1 << 20) - 1), rnd.randint(0, 7), int(i == nl - 1),
+                       rnd.randint(0, 255)) for i in range(nl)]
+            h = {"da": rnd.getrandbits(48) & ~(1 << 40), "sa": rnd.getrandbits(48) & ~(1 << 40),
+                 "tags": tags, "labels": labels, "l3": l3, "ttl": rnd.randint(1, 255),
+                 "sport": rnd.getrandbits(16), "dport": rnd.getrandbits(16),
+                 "ethertype": 0x88B5}
+            if l3 == "v4":
+                h["src"] = str(ipaddress.IPv4Address(rnd.getrandbits(32)))
+                h["dst"] = str(ipaddress.IPv4Address(rnd.getrandbits(32)))
+            elif l3 == "v6":
+                h["src"] = str(ipaddress.IPv6Address(rnd.getrandbits(128)))
+                h["dst"] = str(ipaddress.IPv6Address(rnd.getrandbits(128)))
+            hdr = len(build_frame(dict(h, payload=b"")))
+            size = rnd.choice([60, 64, 65, 80, 127, 128, 129, 200, 333]) if variant != 7 \
+                else big[si % 2]
+            size = max(size, hdr + 1)
+            pay = bytes(rnd.getrandbits(8) for _ in range(size - hdr))
+            if nl and l3 is None:
+                pay = bytes([0x10 | (pay[0] & 0x0F)]) + pay[1:]  # not an IP version nibble
+            h["payload"] = pay
+            if variant < 4:
+                # bridged: every pair of tag operations over the shapes
+                rw = {"routed": 0, "vlan_op": (k // 4) % 4, "vlan1_op": k % 4}
+                nh = rnd_nh(MOP_NONE)
+                k += 1
+            else:
+                rw = {"routed": 1, "vlan_op": rnd.randint(0, 3), "vlan1_op": rnd.randint(0, 3)}
+                nh = rnd_nh(variant - 4)
+            rw.update({"nhop": 0, "vlan_vid": rnd.randint(0, 4095),
+                       "vlan_pcp": rnd.randint(0, 7), "vlan1_vid": rnd.randint(0, 4095)})
+            name = "ped_t%d_l%d_%s_%s_%d" % (nt, nl, l3 or "raw",
+                                             "routed" if rw["routed"] else "bridged", variant)
+            recs.append((name, h, rw, nh))
+    # the length-change extremes
+    for name, nt, nl, op, push2, vo in (("ped_min_delta", 2, 2, MOP_POP, 0, VOP_POP),
+                                        ("ped_max_delta", 0, 0, MOP_PUSH, 1, VOP_PUSH),
+                                        ("ped_min_delta_bottom", 2, 1, MOP_POP, 0, VOP_POP),
+                                        ("ped_max_delta_v6", 0, 0, MOP_PUSH, 1, VOP_PUSH)):
+        v6 = name.endswith("v6")
+        tags = [(0x88A8, 3, 0, 100), (0x8100, 5, 1, 200)][:nt]
+        labels = [(1000 + i, 2, int(i == nl - 1), 64) for i in range(nl)]
+        h = {"da": 0x001122334455, "sa": 0x00AABBCCDDEE, "tags": tags, "labels": labels,
+             "l3": "v6" if v6 else "v4", "ttl": 64, "sport": 1234, "dport": 5678,
+             "ethertype": 0x88B5,
+             "src": "2001:db8::1" if v6 else "10.0.0.1",
+             "dst": "2001:db8::2" if v6 else "10.0.0.2"}
+        hdr = len(build_frame(dict(h, payload=b"")))
+        h["payload"] = bytes(range(60 - hdr if 60 > hdr else 1))
+        rw = {"routed": 1, "nhop": 0, "vlan_op": vo, "vlan1_op": vo, "vlan_vid": 300,
+              "vlan_pcp": 6, "vlan1_vid": 400}
+        nh = rnd_nh(op)
+        nh.update({"push2": push2, "evid_en": 0})
+        recs.append((name, h, rw, nh))
+    out = ["# ped_corpus.txt: GENERATED FILE, do not edit.",
+           "# Generated by: %s (seed %d)." % (GEN_CMD, PED_SEED),
+           "# Editor corpus built with scapy; the record format is given in the generator's",
+           "# header.",
+           "M %012x" % ROUTER_MAC]
+    deltas = set()
+    for idx, (name, h, rw, nh) in enumerate(recs):
+        fin = build_frame(h)
+        oh = ped_edit(h, rw, nh)
+        fout = build_frame(oh)
+        if oh.get("chksum", 0) is None and h["l3"] == "v4":
+            # scapy's full computation of the edited header's checksum must equal the
+            # incremental update of RFC 1624 equation 3 on the input's checksum.
+            ni = 14 + 4 * len(h["tags"]) + 4 * len(h["labels"])
+            no = 14 + 4 * len(oh["tags"]) + 4 * len(oh["labels"])
+            hc = int.from_bytes(fin[ni + 10:ni + 12], "big")
+            t = (~hc & 0xFFFF) + 0xFEFF
+            t = (t & 0xFFFF) + (t >> 16)
+            if int.from_bytes(fout[no + 10:no + 12], "big") != (~t & 0xFFFF):
+                raise RuntimeError("%s: checksum differs from the incremental update" % name)
+        nt, nl = len(h["tags"]), len(h["labels"])
+        l3o = 14 + 4 * nt + 4 * nl
+        present = 1 << HDR["ETH"]
+        if nt >= 1:
+            present |= 1 << HDR["VLAN0"]
+        if nt >= 2:
+            present |= 1 << HDR["VLAN1"]
+        if nl >= 1:
+            present |= 1 << HDR["MPLS0"]
+        if nl >= 2:
+            present |= 1 << HDR["MPLS1"]
+        if h["l3"] == "v4":
+            present |= (1 << HDR["IPV4"]) | (1 << HDR["UDP"])
+        elif h["l3"] == "v6":
+            present |= (1 << HDR["IPV6"]) | (1 << HDR["UDP"])
+        if h["l3"] == "v4":
+            hdr_len = l3o + 12
+        elif h["l3"] == "v6":
+            hdr_len = l3o + 8
+        else:
+            hdr_len = l3o
+        hdr_len = max(hdr_len, 14 + 4 * nt + 4 * nl)
+        delta = len(fout) - len(fin)
+        deltas.add(delta)
+        if hdr_len > 60 or hdr_len + delta > len(fout):
+            raise RuntimeError("%s: header part %d past the shortest frame" % (name, hdr_len))
+        if fin[hdr_len:] != fout[hdr_len + delta:]:
+            raise RuntimeError("%s: the bytes behind the header part differ" % name)
+        h0, h1 = nh_words(nh)
+        out.append("F %d %d %s" % (idx, len(fin), name))
+        for i in range(0, len(fin), 64):
+            out.append("D " + fin[i:i + 64].hex())
+        out.append("P %03x %02x %02x %02x %02x %02x" % (
+            present, 14 if nt >= 1 else 0, 18 if nt >= 2 else 0, 14 + 4 * nt if nl else 0,
+            18 + 4 * nt if nl >= 2 else 0, l3o if h["l3"] else 0))
+        out.append("R %x %03x %x %03x %x %x %03x" % (
+            rw["routed"], rw["nhop"], rw["vlan_op"], rw["vlan_vid"], rw["vlan_pcp"],
+            rw["vlan1_op"], rw["vlan1_vid"]))
+        out.append("N %025x %018x" % (h0, h1))
+        out.append("H %d" % hdr_len)
+        out.append("X %d" % len(fout))
+        for i in range(0, len(fout), 64):
+            out.append("Y " + fout[i:i + 64].hex())
+        out.append("E")
+    if not {-12, 16} <= deltas:
+        raise RuntimeError("length-change extremes missing: %s" % sorted(deltas))
+    out.append("Z %d" % len(recs))
+    return "\n".join(out) + "\n"
+
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
@@ -953,27 +1250,29 @@ def main():
     ap.add_argument("--check", action="store_true",
                     help="generate twice, compare both with each other and the file in --out")
     args = ap.parse_args()
-    path = os.path.join(args.out, "prs_corpus.txt")
-    text = generate()
-    if args.check:
-        again = generate()
-        if text != again:
-            print("gen_corpus: two runs differ")
-            return 1
-        with open(path) as fh:
-            if fh.read() != text:
-                print("gen_corpus: %s differs from a new run" % path)
+    rc = 0
+    for fname, gen in (("prs_corpus.txt", generate), ("ped_corpus.txt", ped_cases)):
+        path = os.path.join(args.out, fname)
+        text = gen()
+        if args.check:
+            again = gen()
+            if text != again:
+                print("gen_corpus: two runs of %s differ" % fname)
                 return 1
-        print("gen_corpus: two runs identical and equal to %s" % path)
-        return 0
-    os.makedirs(args.out, exist_ok=True)
-    fd, tmp = tempfile.mkstemp(dir=args.out)
-    with os.fdopen(fd, "w") as fh:
-        fh.write(text)
-    os.chmod(tmp, 0o644)
-    os.replace(tmp, path)
-    print("gen_corpus: %d frames written to %s" % (text.count("\nF "), path))
-    return 0
+            with open(path) as fh:
+                if fh.read() != text:
+                    print("gen_corpus: %s differs from a new run" % path)
+                    return 1
+            print("gen_corpus: two runs identical and equal to %s" % path)
+            continue
+        os.makedirs(args.out, exist_ok=True)
+        fd, tmp = tempfile.mkstemp(dir=args.out)
+        with os.fdopen(fd, "w") as fh:
+            fh.write(text)
+        os.chmod(tmp, 0o644)
+        os.replace(tmp, path)
+        print("gen_corpus: %d frames written to %s" % (text.count("\nF "), path))
+    return rc
 
 
 if __name__ == "__main__":

@@ -30,6 +30,10 @@ class ita_ped_env;
   local int unsigned rst_cycles = 0;
   local logic [MAX_PORTS:0] pause_prev = '0;
   longint t_core_release = 0;
+  bit init_seen = 0;  // o_init_done rose after the last core reset
+  int init_lo = 1000;  // core reset release to o_init_done, cycles
+  int init_hi = -1;
+  int unsigned n_init = 0;
   // Statistics
   int unsigned n_core_resets = 0;
   int unsigned n_pause_changes = 0;
@@ -47,16 +51,21 @@ class ita_ped_env;
 
   function new(virtual ita_tb_ped_if vif, virtual ita_tb_ped_mac_if mvif[NP], int unsigned core_ps,
                int unsigned tx_ps[NM], int unsigned ctrl_ps);
-    this.vif     = vif;
-    this.mvif    = mvif;
-    this.core_ps = core_ps;
-    bm           = new(vif, CFG.NCELLS);
-    sched        = new(vif);
-    sb           = new(vif);
-    ta           = new(vif);
-    bm.sb        = sb;
-    sched.bm     = bm;
-    sched.sb     = sb;
+    this.vif               = vif;
+    this.mvif              = mvif;
+    this.core_ps           = core_ps;
+    bm                     = new(vif, CFG.NCELLS);
+    sched                  = new(vif);
+    sb                     = new(vif);
+    ta                     = new(vif);
+    bm.sb                  = sb;
+    sched.bm               = bm;
+    sched.ta               = ta;
+    ta.sched               = sched;
+    ta.sb                  = sb;
+    ita_ped_frame::nh_used = ta.nh_used;
+    vif.router_mac         = mac_t'({$urandom, $urandom});
+    sched.sb               = sb;
     foreach (mac[p]) begin
       mac[p]           = new(mvif[p], vif, p);
       mac[p].sb        = sb;
@@ -199,6 +208,8 @@ class ita_ped_env;
       if (!vif.rst_n) begin
         rst_cycles++;
         if (rst_cycles > 1) check_quiet();
+        if (rst_cycles > 1 && vif.init_done) error("o_init_done high during the core reset");
+        init_seen = 0;
         bm.flush();
         sched.flush();
         ta.flush();
@@ -210,6 +221,7 @@ class ita_ped_env;
         t_core_release = vif.cyc;
       end
       // Outputs of this cycle
+      check_init();
       // The credit pulse of a load comes before the load's first read is seen (a descriptor
       // loaded in cycle t shows its credit and may show its first read in t + 1).
       bm.tick();
@@ -245,6 +257,30 @@ class ita_ped_env;
     end
   endtask
 
+  // o_init_done rises at the end of the next-hop sweep, NHOPS cycles after the core reset
+  // (chapter, Next-hop rewrite half), and stays high. The release cycle is the first with the
+  // reset high; up to INIT_SLACK more cycles are accepted for the registers around the sweep.
+  localparam int unsigned INIT_SLACK = 3;
+  local function void check_init();
+    longint d;
+    d = vif.cyc - t_core_release;
+    if (!init_seen && vif.init_done) begin
+      init_seen = 1;
+      n_init++;
+      if (int'(d) < init_lo) init_lo = int'(d);
+      if (int'(d) > init_hi) init_hi = int'(d);
+      if (d < CFG.NHOPS || d > CFG.NHOPS + INIT_SLACK) begin
+        error($sformatf(
+              "o_init_done rose %0d cycles after the core reset, specification %0d", d, CFG.NHOPS));
+      end
+    end else if (init_seen && !vif.init_done) begin
+      error("o_init_done fell without a core reset");
+    end else if (!init_seen && d > CFG.NHOPS + INIT_SLACK) begin
+      error($sformatf("o_init_done still low %0d cycles after the core reset", d));
+      init_seen = 1;
+    end
+  endfunction
+
   task wait_cycles(int unsigned n);
     repeat (n) @(posedge vif.clk);
   endtask
@@ -262,6 +298,8 @@ class ita_ped_env;
     wait_cycles(n);
     vif.rst_n <= 1'b1;
     sb.last_progress = vif.cyc;
+    // The sweep cleared the table: load the entries the frames use again.
+    ta.preload_all();
   endtask
 
   // Every domain in reset together (start of a run).
@@ -348,7 +386,21 @@ class ita_ped_env;
                                                                         PAUSE_MIN, PAUSE_MAX),
                verdict(pause_cyc_min >= PAUSE_MIN && pause_cyc_max <= PAUSE_MAX));
     end
-    $display("SUMMARY table access: %0d TBL_PED_NHOP, %0d other tables", ta.n_nhop, ta.n_other);
+    $display(
+        "SUMMARY table access: %0d TBL_PED_NHOP (%0d writes, %0d under traffic, %0d reads, %s), %s",
+        ta.n_nhop, ta.n_wr, ta.n_wr_busy, ta.n_rd, $sformatf("index out of range %0d", ta.n_oor),
+        $sformatf("%0d other tables", ta.n_other));
+    $display("MEASURE ped_ta_read_latency_min = %0d cycles", ta.rd_lat_lo);
+    $display("MEASURE ped_ta_read_latency_max = %0d cycles", ta.rd_lat_hi);
+    $display("MEASURE ped_init_done_after_reset_max = %0d cycles", init_hi);
+    $display("SUMMARY edits: %0d edited frames received, %0d transmit events at their exact cycle",
+             sb.n_edited_rx, sb.n_evt_exact);
+    begin
+      string ds;
+      ds = "";
+      foreach (sb.delta_seen[d]) ds = {ds, $sformatf(" %0d", d)};
+      $display("SUMMARY length changes seen:%s", ds);
+    end
     $write("SUMMARY resets: core %0d (frames in progress %0d: aborted %0d, completed %0d; ",
            n_core_resets, sb.n_owed, sb.n_aborted, sb.n_completed_in_reset);
     $display("next frame's first beat and abort %0d), port %s, lost %0d frames", sb.n_tail_aborted,

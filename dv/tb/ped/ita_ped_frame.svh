@@ -1,6 +1,12 @@
 // ita_ped_frame: one frame dequeued to one egress port: the dequeue response's descriptor,
-// its cells (ita_ped_buf), what the model expects at the port and what was observed.
+// its cells (ita_ped_buf), what the model expects at the port and what was observed. The
+// descriptor is random but for its length, cells, presence bits and offsets (the buffer's
+// header shape) and a next hop among the entries the table-access model loads; the edited
+// frame expected at the port comes from ita_ped_edit_model with the bench's copy of the
+// next-hop entry as it stands when the frame is dequeued.
 class ita_ped_frame;
+  static int unsigned nh_used = 1;  // next hops 0 .. nh_used - 1 are loaded
+  static bit no_edit = 0;  // descriptors that ask for no edit (a test's choice)
   int unsigned id;
   int unsigned port;
   int unsigned queue;
@@ -20,7 +26,16 @@ class ita_ped_frame;
   longint t_rd_first = -1;  // first read request
   longint t_rd_second = -1;  // second read request
   longint t_rd_last = -1;  // final read request
+  longint t_evt = -1;  // its o_evt_tx
   longint t_rd[$];  // every read request, in walk order
+  // Expected edit, decided at the dequeue response
+  byte unsigned edata[$];  // the frame as the port must send it (trap header apart)
+  int delta = 0;  // length change
+  int unsigned nbub = 0;  // bubbles of the frame's walk (chapter, Realigning shifter)
+  bit edited = 0;  // the descriptor asks for an edit (a MAC port's frame)
+  bit resolved = 0;
+  bit exp_fixed = 0;  // the expected frame is given (corpus), not the model's
+  byte unsigned fixed[$];
   bit idle_at_rsp = 0;  // the port's context was idle with an empty FIFO at t_rsp
 
   function new(int unsigned id, int unsigned port, int unsigned queue, ita_ped_buf b);
@@ -33,6 +48,14 @@ class ita_ped_frame;
     pkt.len = len_t'(b.len);
     pkt.ncells = CELL_W'(b.ncells());
     pkt.mcast = b.mcast;
+    pkt.present = b.present;
+    pkt.off = b.off;
+    pkt.rw.nhop = nhop_t'($urandom_range(0, nh_used - 1));
+    if (no_edit) begin
+      pkt.rw.routed   = 1'b0;
+      pkt.rw.vlan_op  = VOP_NONE;
+      pkt.rw.vlan1_op = VOP_NONE;
+    end
     bad = 0;
   endfunction
 
@@ -51,6 +74,30 @@ class ita_ped_frame;
 
   function bit is_cpu();
     return port == NM;
+  endfunction
+
+  function bit uses_nhop(int unsigned n);
+    return !is_cpu() && pkt.rw.routed && (int'(pkt.rw.nhop) == int'(n));
+  endfunction
+
+  // The expected edit from the next-hop entry nh as it stands now and the router MAC.
+  function void resolve(ita_ped_nh nh, logic [47:0] rmac);
+    edata.delete();
+    if (is_cpu()) begin
+      foreach (b.data[i]) edata.push_back(b.data[i]);
+      delta  = 0;
+      edited = 0;
+      nbub   = 0;
+    end else begin
+      delta = ita_ped_edit_model::edit(b.data, pkt.present, pkt.off, pkt.rw, nh, rmac, edata);
+      if (exp_fixed) begin
+        edata = fixed;
+        delta = int'(fixed.size()) - int'(b.len);
+      end
+      edited = ita_ped_edit_model::edits(pkt.present, pkt.rw);
+      nbub   = ita_ped_edit_model::bubbles(b.len, delta, edited);
+    end
+    resolved = 1;
   endfunction
 
   function int unsigned words_total();
@@ -93,12 +140,12 @@ class ita_ped_frame;
       trap_header(h);
       foreach (h[i]) s.push_back(h[i]);
     end
-    foreach (b.data[i]) s.push_back(b.data[i]);
+    foreach (edata[i]) s.push_back(edata[i]);
   endfunction
 
-  // Bytes counted on the transmit event.
+  // Bytes counted on the transmit event (the edited length).
   function int unsigned stream_len();
-    return b.len + (is_cpu() ? TRAP_HDR_B : 0);
+    return edata.size() + (is_cpu() ? TRAP_HDR_B : 0);
   endfunction
 
   function string str();
@@ -109,14 +156,24 @@ class ita_ped_frame;
     if (b.mcast) m = ", multicast";
     if (bad) k = ", bad cell count";
     return $sformatf(
-        "frame %0d (%0d B, port %0d, queue %0d%s%s, head %0d)",
+        "frame %0d (%0d B, edited %0d B, %0d bubbles, port %0d, queue %0d%s%s, head %0d, %s)",
         id,
         b.len,
+        edata.size(),
+        nbub,
         port,
         queue,
         m,
         k,
-        pkt.head
+        pkt.head,
+        $sformatf(
+            "present %03h routed %0d nhop %0d vlan_op %0d vlan1_op %0d",
+            pkt.present,
+            pkt.rw.routed,
+            pkt.rw.nhop,
+            pkt.rw.vlan_op,
+            pkt.rw.vlan1_op
+        )
     );
   endfunction
 endclass : ita_ped_frame

@@ -7,11 +7,12 @@
 // fall-through: an event shows once its read is on o_rd_req and the one before it was taken),
 // held while the merge is busy. Every other frame reaches its port byte for byte, in order,
 // the trap header first on the CPU port, tuser with the last beat exactly for a frame with a
-// bad cell count; its o_evt_tx (port, stream bytes) comes RD_LAT + 2 cycles after its final
-// read (response, editor stage, dispatcher register). Resets: after a reset of a port's domain
-// the frames that had been read up to M cycles after its release may be lost (the transmit
-// FIFO restarts empty, the tail of the frame being written is dropped), every later one must
-// arrive. After a core reset the frame in progress on each port's stream at the reset (its
+// bad cell count; its o_evt_tx (port, edited stream bytes) comes RD_LAT + 4 cycles after its
+// last slot (response, three editor stages, dispatcher register), see sample_tx. Resets:
+// after a reset of a port's domain the frames that had been read up to M cycles after its
+// release may be lost (the transmit FIFO restarts empty, the tail of the frame being written
+// is dropped), every later one must arrive. After a core reset the frame in progress on each
+// port's stream at the reset (its
 // first beat taken, or a beat shown; the MAC model tells) must end, complete or cut after a
 // multiple of 8 bytes and ended with the abort beat (tlast, tuser, tkeep 0x01, data zero);
 // the two-entry output slice may hold the next frame's first beat behind a completed frame's
@@ -20,16 +21,21 @@
 // that never ends fails the drain and the end of the run.
 class ita_ped_sb;
   typedef struct {
-    longint       due;
+    longint       lo;
+    longint       hi;
     ita_ped_frame f;
   } evt_t;
+
+  // Editor latency (chapter, Pipeline and latency: data to editor output 3).
+  localparam int unsigned EDIT_LAT = 3;
+  localparam int unsigned BUB_WAIT_MAX = 40000;  // the environment's progress limit
 
   localparam int unsigned LOST_MARGIN = 8;  // core cycles after a port reset's release
 
   virtual ita_tb_ped_if vif;
   ita_ped_frame exp[NP][$];  // dequeued, not yet received (or known lost)
   ita_ped_frame drop_exp[$];  // discarded frames whose final read was issued
-  evt_t evt_exp[$];  // transmit events due
+  evt_t evt_q[NP][$];  // transmit events due, per port
   longint rst_rel[NP];  // core cycle of the last release of the port's reset
   // After a core reset: the frames of each port loaded and sent before it, in order
   ita_ped_frame grace_q[NP][$];
@@ -58,6 +64,9 @@ class ita_ped_sb;
   int unsigned n_drop_held = 0;
   int unsigned n_drop_lat = 0;  // drop events whose first cycle was checked
   int unsigned n_evt_tx = 0;
+  int unsigned n_evt_exact = 0;  // of frames without bubbles, at their exact cycle
+  int unsigned n_edited_rx = 0;  // received frames whose descriptor asked for an edit
+  int delta_seen[int];  // length changes of received edited frames
   int unsigned n_lost = 0;  // frames lost to a port reset
   int unsigned n_aborted = 0;  // frames ended by a core reset's abort beat
   int unsigned n_completed_in_reset = 0;
@@ -105,37 +114,64 @@ class ita_ped_sb;
       return;
     end
     if (f.discard) drop_exp.push_back(f);
-    else evt_exp.push_back('{due: vif.cyc + RD_LAT + 2, f: f});
+    else begin
+      longint lo;
+      lo = vif.cyc + RD_LAT + EDIT_LAT + 1 + f.nbub;
+      // A bubble needs an egress FIFO credit like a read: its cycle depends on the port's
+      // drain, so with bubbles only the earliest cycle and the order are checked (a missing
+      // event fails the drain and the end of the run).
+      evt_q[f.port].push_back('{lo: lo, hi: lo + ((f.nbub == 0) ? 0 : BUB_WAIT_MAX), f: f});
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------
   // Events of this cycle
   // ---------------------------------------------------------------------------------------
+  // o_evt_tx comes with the last output word's egress FIFO write (chapter "last word of a
+  // frame to o_evt_tx": 0): RD_LAT + EDIT_LAT + 1 cycles after the frame's last slot. Without
+  // bubbles the last slot is the final read; a bubble sends no read, so with B bubbles the
+  // event is due from B cycles later on (its latest cycle is not checked, see final_read).
   function void sample_tx();
     cnt_evt_t e;
     e = vif.evt_tx;
-    while (evt_exp.size() > 0 && evt_exp[0].due < vif.cyc) begin
-      error($sformatf(
-            "%s: no o_evt_tx %0d cycles after its final read", evt_exp[0].f.str(), RD_LAT + 2));
-      void'(evt_exp.pop_front());
-    end
-    if (evt_exp.size() > 0 && evt_exp[0].due == vif.cyc) begin
-      ita_ped_frame f;
-      f = evt_exp.pop_front().f;
-      if (!e.vld || (int'(e.idx) != int'(f.port)) || (int'(e.bytes) != int'(f.stream_len()))) begin
+    foreach (evt_q[p]) begin
+      if (evt_q[p].size() > 0 && evt_q[p][0].hi < vif.cyc) begin
         error($sformatf(
-              "%s: o_evt_tx vld %0d idx %0d bytes %0d, expected port %0d bytes %0d",
-              f.str(),
-              e.vld,
-              e.idx,
-              e.bytes,
-              f.port,
-              f.stream_len()
+              "%s: no o_evt_tx from %0d to %0d cycles after its final read",
+              evt_q[p][0].f.str(),
+              evt_q[p][0].lo - evt_q[p][0].f.t_rd_last,
+              evt_q[p][0].hi - evt_q[p][0].f.t_rd_last
               ));
+        void'(evt_q[p].pop_front());
       end
-      n_evt_tx++;
-    end else if (e.vld) begin
-      error($sformatf("o_evt_tx (idx %0d, %0d bytes) without a frame due", e.idx, e.bytes));
+    end
+    if (e.vld) begin
+      if (int'(e.idx) >= int'(NP) || evt_q[e.idx].size() == 0) begin
+        error($sformatf("o_evt_tx (idx %0d, %0d bytes) without a frame due", e.idx, e.bytes));
+      end else begin
+        evt_t         x;
+        ita_ped_frame f;
+        x = evt_q[e.idx].pop_front();
+        f = x.f;
+        f.t_evt = vif.cyc;
+        if (vif.cyc < x.lo || (int'(e.bytes) != int'(f.stream_len()))) begin
+          error($sformatf(
+                "%s: o_evt_tx %0d cycles after its final read (%0d to %0d), bytes %0d, %s %0d",
+                f.str(),
+                vif.cyc - f.t_rd_last,
+                x.lo - f.t_rd_last,
+                x.hi - f.t_rd_last,
+                e.bytes,
+                "expected",
+                f.stream_len()
+                ));
+        end
+        if (f.nbub == 0) begin
+          n_evt_exact++;
+          if (vif.cyc != x.lo) error($sformatf("%s: o_evt_tx not at its exact cycle", f.str()));
+        end
+        n_evt_tx++;
+      end
     end
   endfunction
 
@@ -350,6 +386,10 @@ class ita_ped_sb;
     if (f.bad) n_bad_rx++;
     if (f.b.mcast) n_mcast_rx++;
     if (f.is_cpu()) n_cpu_rx++;
+    if (f.edited) begin
+      n_edited_rx++;
+      delta_seen[f.delta] = 1;
+    end
   endfunction
 
   // A core reset: what was dequeued is gone, except the frame in progress on each port's
@@ -371,7 +411,7 @@ class ita_ped_sb;
       exp[p].delete();
     end
     drop_exp.delete();
-    evt_exp.delete();
+    foreach (evt_q[p]) evt_q[p].delete();
     prev_drop_vld = 0;
     last_taken    = -1;
     head_shown    = 0;
@@ -387,7 +427,8 @@ class ita_ped_sb;
       end
     end
     foreach (owed[p]) n += owed[p];
-    return n + drop_exp.size() + evt_exp.size();
+    foreach (evt_q[p]) n += evt_q[p].size();
+    return n + drop_exp.size();
   endfunction
 
   // End of a run: what is left may only be discarded or lost.
@@ -408,6 +449,10 @@ class ita_ped_sb;
         error($sformatf("port %0d: the frame in progress at a core reset never ended", p));
     end
     if (drop_exp.size() != 0) error($sformatf("%0d drop events never came", drop_exp.size()));
-    if (evt_exp.size() != 0) error($sformatf("%0d transmit events never came", evt_exp.size()));
+    foreach (evt_q[p]) begin
+      if (evt_q[p].size() != 0) begin
+        error($sformatf("port %0d: %0d transmit events never came", p, evt_q[p].size()));
+      end
+    end
   endfunction
 endclass : ita_ped_sb

@@ -5,11 +5,20 @@
 // oldest descriptor not yet loaded, one cycle before the pulse (specification, dispatcher
 // chapter: "context load to o_credit_ret 1"), where the transmit enable is sampled. Checks: no
 // credit returned that was not taken, none on a port without a descriptor waiting, and the
-// load in the response cycle of a descriptor that reaches an idle context with an empty FIFO.
+// load in the response cycle of a descriptor that reaches an idle context with an empty FIFO
+// (idle: the port's last frame's final read at least IDLE_AFTER cycles back, which covers the
+// wait for its plan and its bubbles, chapter "final read of a frame to the first read of the
+// port's next frame": 1 to 5 plus one cycle per bubble, each bubble granted within all_ports
+// cycles; a frame with bubbles also its o_evt_tx seen, since a bubble waits for an egress FIFO
+// credit). No response before o_init_done (the next-hop sweep after a core reset). At the
+// response the frame's expected edit is taken from the table-access model's copy of its next
+// hop.
 class ita_ped_sched;
   virtual ita_tb_ped_if vif;
   ita_ped_bm bm;
   ita_ped_sb sb;
+  ita_ped_ta ta;
+  localparam int unsigned IDLE_AFTER = 5 + 2 * NP + 2;
   // Knobs
   int unsigned rsp_pct = 60;  // chance of a response in a cycle with a port to serve
   bit respect_pause = 1;
@@ -104,15 +113,20 @@ class ita_ped_sched;
       end
       cand.push_back(q);
     end
-    if (cand.size() > 0 && $urandom_range(0, 99) < rsp_pct) begin
+    if (vif.init_done && (ta.preload_q.size() == 0) && cand.size() > 0 && $urandom_range(
+            0, 99
+        ) < rsp_pct) begin
       p = cand[$urandom_range(0, cand.size()-1)];
       f = pend[p].pop_front();
       credits[p]--;
       f.t_rsp = vif.cyc;
+      f.resolve(ta.tbl[int'(f.pkt.rw.nhop)], vif.router_mac);
       // Idle context, empty FIFO: every earlier frame loaded and the last one's final read
-      // issued (the context is idle from the cycle its final read is on o_rd_req).
+      // issued IDLE_AFTER cycles back (its plan and bubbles are done).
       f.idle_at_rsp = (loadq[p].size() == 0) &&
-          ((last_f[p] == null) || ((last_f[p].t_rd_last >= 0) && (last_f[p].t_rd_last <= vif.cyc)));
+          ((last_f[p] == null) ||
+           ((last_f[p].t_rd_last >= 0) && (last_f[p].t_rd_last + IDLE_AFTER <= vif.cyc) &&
+            ((last_f[p].nbub == 0) || (last_f[p].t_evt >= 0))));
       loadq[p].push_back(f);
       bm.walks[p].push_back(f);
       sb.responded(f);

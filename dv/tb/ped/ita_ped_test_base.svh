@@ -66,6 +66,7 @@ virtual class ita_ped_test_base;
     ita_ped_buf   b;
     ita_ped_frame f;
     b = new(next_id, len);
+    b.random_shape();
     b.mcast = mcast;
     b.copies_left = ports.size();
     while (!env.bm.place(b)) @(posedge env.vif.clk);

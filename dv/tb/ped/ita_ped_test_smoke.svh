@@ -7,9 +7,9 @@
 // gearbox returns and are not timed. Then two frames queued on each port (the second frame's
 // first read in the cycle after the first frame's final read, sent and discarded), one
 // discarded frame per MAC port, and a short random run with back-pressure, pause, multicast
-// and bad cell counts. Final read to o_evt_tx RD_LAT + 2 and to the drop event are checked by
-// the scoreboard on every frame. Each LATENCY line prints the measured minimum and maximum
-// against the chapter's figure.
+// and bad cell counts. Final read (or last bubble) to o_evt_tx and final read to the drop
+// event are checked by the scoreboard on every frame. Each LATENCY line prints the measured
+// minimum and maximum against the chapter's figure.
 class ita_ped_test_smoke extends ita_ped_test_base;
   // Measured latencies: samples, minimum, maximum
   int unsigned n_first  = 0;
@@ -25,11 +25,13 @@ class ita_ped_test_smoke extends ita_ped_test_base;
   int          next_lo  = 1000;
   int          next_hi  = -1;
   // Figures of the chapter's latency table: dequeue response to the first read request 1,
-  // next word of a cell 1, the next-cell loop BM_RD_LAT + 1, final read to the next frame 1.
+  // next word of a cell 1, the next-cell loop BM_RD_LAT + 1, final read to the next frame 1
+  // to 5 (the wait for the plan), plus one cycle per bubble of the first frame.
   localparam int unsigned RSP_TO_READ = 1;
   localparam int unsigned WORD_TO_WORD = 1;
   localparam int unsigned CELL_LOOP = RD_LAT + 1;
   localparam int unsigned FINAL_TO_NEXT = 1;
+  localparam int unsigned FINAL_TO_NEXT_MAX = 5;
 
   function new(ita_ped_env env, int unsigned n_frames);
     super.new("smoke", env, n_frames);
@@ -127,14 +129,18 @@ class ita_ped_test_smoke extends ita_ped_test_base;
     env.sched.rsp_pct = 100;
     env.drain();
     env.tx_en = '1;
-    minmax(f[1].t_rd_first - f[0].t_rd_last, n_next, next_lo, next_hi);
-    if (f[1].t_rd_first - f[0].t_rd_last != FINAL_TO_NEXT) begin
+    minmax(f[1].t_rd_first - f[0].t_rd_last - f[0].nbub, n_next, next_lo, next_hi);
+    if (f[1].t_rd_first - f[0].t_rd_last < FINAL_TO_NEXT + f[0].nbub ||
+        f[1].t_rd_first - f[0].t_rd_last > FINAL_TO_NEXT_MAX + f[0].nbub) begin
       error($sformatf(
-            "%s: first read %0d cycles after the final read of %s, specification %0d",
+            "%s: first read %0d cycles after the final read of %s (%0d bubbles), %s %0d to %0d",
             f[1].str(),
             f[1].t_rd_first - f[0].t_rd_last,
             f[0].str(),
-            FINAL_TO_NEXT
+            f[0].nbub,
+            "specification",
+            FINAL_TO_NEXT + f[0].nbub,
+            FINAL_TO_NEXT_MAX + f[0].nbub
             ));
     end
   endtask
@@ -156,7 +162,11 @@ class ita_ped_test_smoke extends ita_ped_test_base;
              cell_lo, cell_hi, CELL_LOOP);
     for (int unsigned p = 0; p < NP; p++) pair(p, 0);
     for (int unsigned p = 0; p < NM; p++) pair(p, 1);
-    lat_line("final read to the next frame's first read", n_next, next_lo, next_hi, FINAL_TO_NEXT);
+    $display("LATENCY final read to the next frame's first read, less bubbles: min %0d max %0d %s",
+             next_lo, next_hi,
+             $sformatf("over %0d, specification %0d to %0d: %s", n_next, FINAL_TO_NEXT,
+                       FINAL_TO_NEXT_MAX, verdict(
+                       next_lo >= int'(FINAL_TO_NEXT) && next_hi <= int'(FINAL_TO_NEXT_MAX))));
     for (int unsigned p = 0; p < NM; p++) begin
       int unsigned ports[$];
       ports.push_back(p);

@@ -4,9 +4,10 @@
 // BM_RD_LAT of the buffer manager, one core-side interface and one stream interface per
 // egress port; the environment (ita_ped_env) plays the queue manager and scheduler, the
 // buffer manager's cell reads, the control unit, the event merge and the MACs. Plusargs:
-//   +test=smoke|random|linerate|txdis|trap|reset  +seed=N  +frames=N  +max_cycles=N
+//   +test=smoke|random|linerate|txdis|trap|corpus|edit|reset  +seed=N  +frames=N  +max_cycles=N
 //   +core_ps=N +tx_ps=N +ctrl_ps=N   clock periods in ps (1600, 2560, 5000 by default)
 //   +tx_mix                          each MAC port its own period, from 2560 ps to 5120 ps
+//   +no_edit +bad_pct=N              no edits; N % frames with a wrong cell count (diagnostics)
 // A run ends with "TEST PASSED", or "TEST FAILED" and a non-zero exit; a cycle watchdog and
 // a progress watchdog fail a run that does not end.
 module ita_tb_ped;
@@ -116,6 +117,8 @@ module ita_tb_ped;
       .i_rd_data      (rd_data),
       .i_rd_hold      (vif.rd_hold),
       .i_tx_enable    (vif.tx_enable[NM-1:0]),
+      .i_router_mac   (vif.router_mac),
+      .o_init_done    (vif.init_done),
       .i_ta_req       (vif.ta_req),
       .o_ta_rsp       (vif.ta_rsp),
       .o_evt_tx       (vif.evt_tx),
@@ -154,6 +157,7 @@ module ita_tb_ped;
     ita_ped_test_base t;
     int unsigned      n_err;
     int unsigned      hold_pct;
+    int unsigned      bad_pct;
     string            mode;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -169,6 +173,8 @@ module ita_tb_ped;
            core_ps, ctrl_ps);
     for (int p = 0; p < int'(NM); p++) $write(" %0d", tx_ps[p]);
     $display(" ps");
+    // Descriptors that ask for no edit (a diagnostic knob; no registered run uses it).
+    ita_ped_frame::no_edit = $test$plusargs("no_edit");
     env = new(vif, mvif, core_ps, tx_ps, ctrl_ps);
     if ($value$plusargs("max_cycles=%d", max_cycles)) env.max_cycles = max_cycles;
     // Read holds: percent chance per cycle once the gap allows one (a test may turn them off).
@@ -201,6 +207,16 @@ module ita_tb_ped;
         c = new(env, frames);
         t = c;
       end
+      "corpus": begin
+        ita_ped_test_corpus c;
+        c = new(env, frames);
+        t = c;
+      end
+      "edit": begin
+        ita_ped_test_edit c;
+        c = new(env, frames);
+        t = c;
+      end
       "reset": begin
         ita_ped_test_reset c;
         c = new(env, frames);
@@ -211,6 +227,8 @@ module ita_tb_ped;
         $fatal(1, "unknown test");
       end
     endcase
+    // Share of frames with a wrong cell count (a diagnostic knob; no registered run uses it).
+    if ($value$plusargs("bad_pct=%d", bad_pct)) t.bad_pct = bad_pct;
     env.reset_all(8);
     t.run();
     n_err = env.total_errors() + t.errors;

@@ -30,4 +30,7 @@ interface ita_tb_ped_if (
   cnt_evt_t                        evt_drop;
   logic                            evt_drop_busy;
   logic                            irq_underrun;
+  // Control unit: router MAC register; next-hop sweep done
+  mac_t                            router_mac;
+  logic                            init_done;
 endinterface : ita_tb_ped_if

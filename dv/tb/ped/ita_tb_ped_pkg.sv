@@ -33,7 +33,9 @@ package ita_tb_ped_pkg;
   typedef class ita_ped_sb;
   typedef class ita_ped_bm;
   typedef class ita_ped_sched;
+  typedef class ita_ped_ta;
 
+  `include "ita_ped_edit_model.svh"
   `include "ita_ped_buf.svh"
   `include "ita_ped_frame.svh"
   `include "ita_ped_bm.svh"
@@ -49,4 +51,6 @@ package ita_tb_ped_pkg;
   `include "ita_ped_test_txdis.svh"
   `include "ita_ped_test_trap.svh"
   `include "ita_ped_test_reset.svh"
+  `include "ita_ped_test_corpus.svh"
+  `include "ita_ped_test_edit.svh"
 endpackage : ita_tb_ped_pkg
