@@ -327,13 +327,10 @@ row (one core word of bytes) exact; only such frames are accepted that way.
        counter rises while nothing arrives, all 0 after the drain. Mixed traffic on every
        port (60-1,518 bytes) and 80%-valid injection at 90% ready with random accesses: the
        bounds at every read, 0 after the drain. A storm of 1,500 one-beat runts on each of
-       three ports at once (tvalid held high): the drop event bus carries an event in every
-       cycle of the storm (after its first 40 cycles), fewer events than runts arrive, each
-       of 8 bytes, and ``evt_lost`` is set on the three ports (round robin gives each a third
-       of the bus, less than it writes) and on no other source; it stays set through reads
-       with read-and-clear and is cleared by the port's reset (minimum length), after which
-       the port's frames come out again. The runt events received are added to the expected
-       drops (the lost ones are what ``evt_lost`` reports).
+       three ports at once (tvalid held high): every runt is counted (the packets of the
+       bulk drop events add up to the runts sent, 8 bytes each), ``evt_lost`` reads 0 on
+       every source through reads with read-and-clear and after a reset of a storming port
+       (minimum length), after which the port's frames come out again.
    * - ``reset_inj`` (+seed=10 +frames=60)
      - reset of the inject port's own domain (control clock) under traffic: every MAC port
        sends (Lab-min at half load) and the CPU model injects valid frames (pipeline and
@@ -369,8 +366,8 @@ end). The ``linerate`` and ``ratio`` runs print the same count: on
 Edge-switch it is zero (every one-word frame left within the stated latency, so the check was
 not triggered there), on Lab-min it counts the cycles inside the four-word frames (2,400 and
 1,800), none idle. The ``tbl`` run prints the frames scheduled over all sources with the core
-bus held (Edge-switch 8, Lab-min 6) and the storm (4,500 runts on three ports in 2,404 core
-cycles, 2,444 drop events, no storm cycle without one, on both configurations). The reset runs
+bus held (Edge-switch 8, Lab-min 6) and the storm (4,500 runts on three ports in 2,404 core cycles, all 4,500 counted, Lab-min;
+the Edge-switch run of this release was not repeated after the change of the event path). The reset runs
 print the frames that came out cut: ``reset`` none, ``reset_inj`` and ``reset_multi`` one per
 configuration, each with filler rows.
 
@@ -425,7 +422,9 @@ fail. Not part of ``make test``.
      - fails (err 0 for index NPORTS + 1); ``reset`` passes
    * - ``ita_ing_tbl``: ``evt_lost`` read as 0
      - ``tbl``
-     - fails (evt_lost 0 after the storm); ``reset`` passes
+     - failed (evt_lost 0 after the storm) with the earlier event path, which lost events
+       under the storm; with the counting slots ``evt_lost`` always reads 0, so this mutant
+       is now equivalent and was not run again
    * - ``ita_ing_tbl``: ``frames`` plus one when a source holds more than 40 rows
      - ``tbl``
      - fails (frames above the committed ones); ``reset`` passes

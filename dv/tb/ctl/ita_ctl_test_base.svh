@@ -147,8 +147,8 @@ class ita_ctl_test_base;
     check(resp.log.size() == log_i + 1, $sformatf(
           "TA_CTRL write: %0d requests seen, expected 1", resp.log.size() - log_i));
     if (resp.log.size() != log_i + 1) return;
-    check(resp.log[log_i].req.tag == 4'(n_ta), $sformatf(
-          "request tag %0d, expected %0d", resp.log[log_i].req.tag, 4'(n_ta)));
+    check(resp.log[log_i].req.tag == 16'(n_ta), $sformatf(
+          "request tag %0d, expected %0d", resp.log[log_i].req.tag, 16'(n_ta)));
     check(
         resp.log[log_i].req.table_id == table_id_e'(m.ta_ctrl[7:0]) &&
           resp.log[log_i].req.wr == m.ta_ctrl[8] && resp.log[log_i].req.clr == m.ta_ctrl[9] &&
@@ -166,12 +166,12 @@ class ita_ctl_test_base;
             ));
       check(drv.b_time > resp.log[log_i].rsp_time, "B before the table-access answer");
       for (int i = 0; i < 4; i++) m.ta_rdata[i] = resp.log[log_i].rdata[32*i+:32];
-      exp_status = {20'b0, 4'(n_ta), 5'b0, 1'b0, resp.log[log_i].err, 1'b1};
+      exp_status = {8'b0, 16'(n_ta), 5'b0, 1'b0, resp.log[log_i].err, 1'b1};
       if (resp.log[log_i].err) n_unit_err++;
     end else begin
       check(bresp == 2'b10, $sformatf("TA_CTRL BRESP %0b after a timeout", bresp));
       for (int i = 0; i < 4; i++) m.ta_rdata[i] = '0;
-      exp_status = {20'b0, 4'(n_ta), 5'b0, 1'b1, 1'b0, 1'b0};
+      exp_status = {8'b0, 16'(n_ta), 5'b0, 1'b1, 1'b0, 1'b0};
       m.irq_status[4] = 1'b1;
       n_timeouts++;
     end

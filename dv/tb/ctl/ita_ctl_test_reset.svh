@@ -125,7 +125,7 @@ class ita_ctl_test_reset extends ita_ctl_test_base;
       wait (resp.busy == 0);
       repeat (20) @(negedge axi.clk);
       // TA_STATUS / TA_RDATA of the interrupted access: take them from the responder's log
-      m.ta_status = {20'b0, 4'(n_ta), 5'b0, 3'b001};
+      m.ta_status = {8'b0, 16'(n_ta), 5'b0, 3'b001};
       for (int i = 0; i < 4; i++) m.ta_rdata[i] = resp.log[li].rdata[32*i+:32];
       wr(16'h0018, 32'h8765_4321);
       rd_chk(16'h0018);

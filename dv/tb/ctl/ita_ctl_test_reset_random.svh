@@ -201,10 +201,10 @@ class ita_ctl_test_reset_random extends ita_ctl_test_base;
     n_ta++;  // counted over the whole run, for the summary
     check(resp.log.size() == li + 1, "TA_CTRL write without exactly one request");
     if (resp.log.size() != li + 1) return;
-    check(resp.log[li].req.tag == 4'(ta_since), $sformatf(
+    check(resp.log[li].req.tag == 16'(ta_since), $sformatf(
           "request tag %0d, expected %0d (accesses since the core reset)",
           resp.log[li].req.tag,
-          4'(ta_since)
+          16'(ta_since)
           ));
     check(
         resp.log[li].req.index == m.ta_index && resp.log[li].req.table_id ==
@@ -214,12 +214,12 @@ class ita_ctl_test_reset_random extends ita_ctl_test_base;
         (resp.log[li].rsp_cyc - resp.log[li].cyc) <= longint'(m.ta_timeout)) begin
       check(r == (resp.log[li].err ? 2'b10 : 2'b00), $sformatf("TA BRESP %0b", r));
       for (int i = 0; i < 4; i++) m.ta_rdata[i] = resp.log[li].rdata[32*i+:32];
-      m.ta_status = {20'b0, 4'(ta_since), 5'b0, 1'b0, resp.log[li].err, 1'b1};
+      m.ta_status = {8'b0, 16'(ta_since), 5'b0, 1'b0, resp.log[li].err, 1'b1};
       if (resp.log[li].err) n_unit_err++;
     end else begin
       check(r == 2'b10, $sformatf("TA BRESP %0b after a timeout", r));
       for (int i = 0; i < 4; i++) m.ta_rdata[i] = '0;
-      m.ta_status = {20'b0, 4'(ta_since), 5'b0, 3'b100};
+      m.ta_status = {8'b0, 16'(ta_since), 5'b0, 3'b100};
       m.irq_status[4] = 1'b1;
       n_timeouts++;
     end

@@ -105,12 +105,12 @@ class ita_ctl_test_ta_hold extends ita_ctl_test_base;
     n_ta++;
     wd = {m.ta_wdata[3], m.ta_wdata[2], m.ta_wdata[1], m.ta_wdata[0]};
     check(
-        resp.log[li].req.tag == 4'(n_ta) && resp.log[li].req.table_id ==
+        resp.log[li].req.tag == 16'(n_ta) && resp.log[li].req.table_id ==
             table_id_e'(m.ta_ctrl[7:0]) && resp.log[li].req.wr == m.ta_ctrl[8] &&
             resp.log[li].req.clr == m.ta_ctrl[9] && resp.log[li].req.index == m.ta_index &&
             resp.log[li].req.wdata == wd,
         $sformatf(
-        "access A: request %p, expected tag %0d and the window", resp.log[li].req, 4'(n_ta)));
+        "access A: request %p, expected tag %0d and the window", resp.log[li].req, 16'(n_ta)));
     if (o == O_TIMEOUT) a_end = resp.log[li].cyc + TIMEOUT;
     else a_end = resp.log[li].cyc + delay;
   endtask
@@ -118,11 +118,11 @@ class ita_ctl_test_ta_hold extends ita_ctl_test_base;
   // A's outcome in the model once it has ended: TA_STATUS with A's tag, TA_RDATA, IRQ bit 4.
   task automatic a_outcome(int unsigned li, outcome_e o, int unsigned a_tag);
     if (o == O_TIMEOUT) begin
-      m.ta_status = {20'b0, 4'(a_tag), 5'b0, 3'b100};
+      m.ta_status = {8'b0, 16'(a_tag), 5'b0, 3'b100};
       for (int i = 0; i < 4; i++) m.ta_rdata[i] = '0;
       m.irq_status[4] = 1'b1;
     end else begin
-      m.ta_status = {20'b0, 4'(a_tag), 5'b0, 1'b0, (o == O_ERR), 1'b1};
+      m.ta_status = {8'b0, 16'(a_tag), 5'b0, 1'b0, (o == O_ERR), 1'b1};
       for (int i = 0; i < 4; i++) m.ta_rdata[i] = resp.log[li].rdata[32*i+:32];
     end
   endtask
@@ -199,7 +199,7 @@ class ita_ctl_test_ta_hold extends ita_ctl_test_base;
       end
       3: begin
         logic [31:0] d;
-        m.ta_status = {20'b0, 4'(a_tag), 8'b0};  // cleared at A's start
+        m.ta_status = {8'b0, 16'(a_tag), 8'b0};  // cleared at A's start
         rd_chk(16'h010C);
         wr(16'h0018, $urandom);
         rd_chk(16'h0018);

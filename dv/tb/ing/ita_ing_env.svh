@@ -137,7 +137,7 @@ class ita_ing_env;
       end else if (vcfg.evt_rx.vld !== 1'b0) sb.error("receive event valid unknown");
       if (vcfg.evt_drop.vld === 1'b1) begin
         if (vcfg.evt_drop.idx < 64 && vcfg.evt_drop.idx != 0) begin
-          sb.got_drop[vcfg.evt_drop.idx]++;
+          sb.got_drop[vcfg.evt_drop.idx] += vcfg.evt_drop.pkts;
           sb.got_drop_bytes[vcfg.evt_drop.idx] += vcfg.evt_drop.bytes;
         end else sb.error($sformatf("drop event with reason %0d", vcfg.evt_drop.idx));
       end else if (vcfg.evt_drop.vld !== 1'b0) sb.error("drop event valid unknown");

@@ -21,13 +21,11 @@
 // * release: frames and rows never rise at a source while nothing new arrives, and end at 0;
 // * mixed traffic on every port and the inject port with reads, writes and out-of-range
 //   indices in between: the upper bounds above at every read, 0 after the drain;
-// * a storm of one-beat runts on three ports at once (tvalid held high): more drop events
-//   than the event bus carries (one per cycle over all sources, served round robin), so
-//   events are lost and evt_lost is set on the three ports (each gets a third of the bus,
-//   less than it writes) and on no other source; the drop event bus carries an event in every
-//   cycle of the storm; events received plus events lost equal the runts sent, 8 bytes each;
-//   evt_lost stays set through reads with read-and-clear and is cleared by the port's reset
-//   (held the minimum reset length), after which the port's frames come out again.
+// * a storm of one-beat runts on three ports at once (tvalid held high): every runt is
+//   counted, whatever the drop rate (chapter "Ingress aggregator", "Drop events": per-source
+//   counting slots sent as bulk events); the drop events received add up to the runts sent,
+//   8 bytes each; evt_lost stays 0 on every source; a reset of a storming port (held the
+//   minimum reset length) leaves its flag 0, after which the port's frames come out again.
 class ita_ing_test_tbl extends ita_ing_test_base;
   localparam int unsigned STORM_PORTS = 3;
   ita_frame sent_f[MAX_PORTS+1][$];  // frames of each source as sent (t_last: committed)
@@ -369,8 +367,6 @@ class ita_ing_test_tbl extends ita_ing_test_base;
     int unsigned got;
     longint t0;
     longint t1;
-    int unsigned idle_ev = 0;
-    bit storming = 1;
     ta_rsp_t rsp[MAX_PORTS+1];
     ev0  = env.sb.got_drop[DROP_RUNT];
     evb0 = env.sb.got_drop_bytes[DROP_RUNT];
@@ -386,47 +382,28 @@ class ita_ing_test_tbl extends ita_ing_test_base;
       end
     end
     t0 = env.vcore.cyc;
-    fork
-      send_all(q);
-      // the event bus: one event in every cycle while the storm's events wait
-      begin
-        repeat (40) @(posedge env.vcore.clk);
-        while (storming) begin
-          @(negedge env.vcore.clk);
-          if (env.vcfg.evt_drop.vld !== 1'b1) idle_ev++;
-        end
-      end
-      begin
-        // the storm lasts 1,500 beats of the slowest storming port
-        #(1500 * env.dom_ps(STORM_PORTS - 1) - 40 * env.core_ps);
-        storming = 0;
-      end
-    join
+    send_all(q);
     t1 = env.vcore.cyc;
     repeat (400) @(posedge env.vcore.clk);
     got = env.sb.got_drop[DROP_RUNT] - ev0;
-    $display("tbl: storm: %0d runts on %0d ports in %0d core cycles, %0d drop events, %0d %s",
-             n_runts, STORM_PORTS, t1 - t0, got, idle_ev, "storm cycles without one");
-    require(got < n_runts, "storm: no drop event lost (the storm is below the event bus)");
-    require(env.sb.got_drop_bytes[DROP_RUNT] - evb0 == 8 * longint'(got),
-            "storm: runt events not 8 bytes each");
-    require(idle_ev == 0, "storm: a cycle without a drop event while events waited");
-    // the events that came are expected (the lost ones are reported by evt_lost)
+    $display("tbl: storm: %0d runts on %0d ports in %0d core cycles, %0d runts counted", n_runts,
+             STORM_PORTS, t1 - t0, got);
+    require(got == n_runts, $sformatf("storm: %0d of %0d runts counted", got, n_runts));
+    require(env.sb.got_drop_bytes[DROP_RUNT] - evb0 == 8 * longint'(n_runts),
+            "storm: runt drop bytes not 8 per runt");
     env.sb.exp_drop[DROP_RUNT] += got;
     env.sb.exp_drop_bytes[DROP_RUNT] += 8 * longint'(got);
-    for (int unsigned p = 0; p < STORM_PORTS; p++) lost[p] = 1;
+    // no source reports a lost event
     read_all(rsp, lost);
     read_all(rsp, lost, 1);
     read_all(rsp, lost);
-    // the port's reset clears its flag
+    // a reset of a storming port leaves its flag clear and the port delivers again
     env.dom_edge(0);
     env.dom_drive(0, 1'b0);
     repeat (env.min_rst_cycles(0) + $urandom_range(0, 4)) env.dom_edge(0);
     env.dom_drive(0, 1'b1);
     repeat (50) @(posedge env.vcore.clk);
-    lost[0] = 0;
     read_all(rsp, lost);
-    // the port still delivers after its reset
     begin
       ita_frame r[MAX_PORTS][$];
       env.mac[0].owner   = this;

@@ -38,7 +38,7 @@ class ita_obs_test_err_latency extends ita_obs_test_base;
       check(lat == 1, $sformatf("answer to an index out of range in cycle %0d, not 1", lat));
       access (t, rand_index(t), 1'($urandom), 1'b1, 1'b1, 8'h00, lat);
       check(lat == 1, $sformatf("answer to a write in cycle %0d, not 1", lat));
-      access (t, rand_index(t), 1'b0, 1'b0, 1'b0, 8'h93 + 8'($urandom % 100), lat);
+      access (t, rand_index(t), 1'b0, 1'b0, 1'b0, 8'h99 + 8'($urandom % 90), lat);
       check(lat < 0, "an unowned table id was answered");
     end
     final_check();

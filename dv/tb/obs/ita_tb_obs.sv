@@ -24,6 +24,12 @@ module ita_tb_obs;
       .i_clk      (clk),
       .i_rst_n    (vif.rst_n),
       .i_evt      (vif.evt),
+      .i_ts       ('0),
+      .i_deq_rsp  ('0),
+      .i_q_cells  ('0),
+      .i_buf_used ('0),
+      .i_snap_req (1'b0),
+      .i_init_done(1'b1),
       .i_ta_req   (vif.ta_req),
       .o_ta_rsp   (vif.ta_rsp),
       .o_init_done(vif.init_done)
