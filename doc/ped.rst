@@ -528,6 +528,9 @@ Which frames are edited
 * A frame to the **CPU port** is never edited: it leaves as stored, behind the trap header
   (see `Function`_). ``rewrite_t`` is not consulted for it.
 * A frame of a disabled port (``discard``) is not edited and not written.
+* A frame known bad (see `Function`_: its cell count is not that of its length) is not
+  edited: it leaves as stored, by its length, with the abort on its last beat, and takes no
+  bubble slot; its transmit event counts its stored length.
 * Every other frame (unicast, each multicast copy, a mirror copy) is edited by its own
   descriptor's ``rewrite_t`` (``qm_pkt_t.rw``; the resolver fills it for a unicast frame,
   the replicator for each copy from its replication-list entry) and, when ``rw.routed`` = 1,

@@ -83,7 +83,9 @@ class ita_ped_frame;
   // The expected edit from the next-hop entry nh as it stands now and the router MAC.
   function void resolve(ita_ped_nh nh, logic [47:0] rmac);
     edata.delete();
-    if (is_cpu()) begin
+    // A frame to the CPU port, and a frame known bad (sent by its length with the abort), are
+    // not edited (editor chapter, "Which frames are edited").
+    if (is_cpu() || bad) begin
       foreach (b.data[i]) edata.push_back(b.data[i]);
       delta  = 0;
       edited = 0;
