@@ -231,7 +231,7 @@ synth-lab-sta:
 # routing and the final report, then syn/unit/pnr_check.tcl per unit: every net routed, no
 # router DRC violation, no negative setup or hold slack at the slow and fast corners.
 # PNR_UNITS selects the units (default: all of them).
-PNR_UNITS ?= prs em rsv qm sch ing bm ped
+PNR_UNITS ?= prs em lpm rsv qm sch ing bm ped
 pnr:
 	@set -e; for u in $(PNR_UNITS); do \
 	  echo "pnr: unit $$u"; \

@@ -1,11 +1,14 @@
 # Itasca-ESW
 
 An eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline in hand-written
-SystemVerilog. This release forwards bridged unicast end to end: ingress aggregation, a
-line-rate L2-L4 header parser, exact-match MAC/VLAN lookup, the action resolver's bridging
-part, a shared cell buffer, per-port queues, the scheduler's port level with strict-priority
-queues, and the dispatcher into the MAC clock domains, with 64-bit counters, indirect access
-to every table and interrupts through AXI4-Lite.
+SystemVerilog: ingress aggregation, a line-rate L2-L4 header parser, exact-match MAC/VLAN
+lookup with hardware learning and aging, IPv4/IPv6/MPLS longest-prefix lookup, the action
+resolver (bridging, routing, flood, groups, mirror, copy-to-CPU), a shared cell buffer with
+dynamic admission and multicast reference counts, the multicast replicator, per-port queues,
+a three-level egress scheduler (queue shapers, strict-priority and DWRR groups, port shaper),
+the packet editor with its realigning shifter and the dispatcher into the MAC clock domains,
+with 64-bit counters and their atomic snapshot, queue watermarks and latency histograms,
+indirect access to every table and interrupts through AXI4-Lite, and a C driver.
 
 The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
@@ -13,16 +16,18 @@ The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
 ```
  rx[p] -> ING ---core bus---> PRS ---words--------------------------> BM ---> QM <--> SCH
- inject ->  |                  |                                      ^  |      |       |
-            |                  +--parse result--> RSV <-> EM          |  |      v    dequeue
-            |                                      +---descriptor-----+  |   dequeue     |
- tx[p]  <- PED (read contexts, egress FIFOs, core-to-64 gearbox, CDC) <--cells--+ response
- trap   <-/      OBS counter engine <-- event bus         CTL: AXI4-Lite, registers, table access, irq
+ inject ->  |                  |                                      ^ ^|     ^|       |
+            |                  +--parse result--> RSV <-> EM          | ||     ||    dequeue
+            |                                      ^ +--descriptor----+ |+-> MCR      |
+            |                                      +-> LPM              +-copies-+    |
+ tx[p]  <- PED (read contexts, editor, shifter, egress FIFOs, gearbox, CDC) <--cells--+
+ trap   <-/      OBS counters, snapshot, watermarks, histograms <-- event bus
+                 CTL: AXI4-Lite, registers, table access, irq
 ```
 
-ING ingress aggregator, PRS header parser, EM exact-match engine, RSV action resolver, BM
-buffer manager, QM queue manager, SCH egress scheduler, PED packet editor and dispatcher
-(dispatcher path), OBS observability (counter engine), CTL control unit.
+ING ingress aggregator, PRS header parser, EM exact-match engine, LPM prefix-match engine,
+RSV action resolver, BM buffer manager, MCR multicast replicator, QM queue manager, SCH
+egress scheduler, PED packet editor and dispatcher, OBS observability unit, CTL control unit.
 
 ## Configurations
 
@@ -34,6 +39,8 @@ buffer manager, QM queue manager, SCH egress scheduler, PED packet editor and di
 | buffer | 1 MiB (16,384 cells of 64 B) | 16 KiB (256 cells) |
 | MAC table / CAM | 16K / 32 | 64 / 4 |
 | VLAN table | 4K | 64 |
+| IPv4 / IPv6 prefixes | 4K / 1K | 32 / 8 |
+| next hops / multicast groups / replication entries | 4K / 1K / 4K | 16 / 8 / 32 |
 | largest frame | 9,216 B | 2,048 B |
 
 Lab-min's 128-bit core bus carries 80 Gb/s, less than its four ports at line rate; the
@@ -42,11 +49,15 @@ performance targets are the Edge-switch's.
 ## Using it
 
 ```
-make lint test elab      # the CI targets: lint both configurations, all tests, Yosys checks
+make lint sw test elab   # the CI targets: lint, the C driver, all tests, Yosys checks
 make test TB=prs CFG=lab # one testbench in one configuration
 make formal              # SymbiYosys proofs of the arbiter, credit counter, FIFO, skid buffer
 make corpus              # regenerate the scapy corpus in tests/cases/
-make synth-lab           # OpenROAD flow synthesis of Lab-min on ASAP7
+make synth               # OpenROAD flow synthesis of the Edge-switch on ASAP7, per-unit table
+make synth-lab           # the same for Lab-min, with the per-unit cell limit of its layout
+make synth-unit UNIT=prs UNIT_STEP=place  # one unit alone through a flow step
+make pnr                 # unit-by-unit layout of Lab-min with its sign-off checks
+make sw                  # the C driver compiled as C99 and C++ with warnings as errors
 ```
 
 Tools: Verilator 5, slang, Yosys with read_slang, Verible, SymbiYosys with yices, Python 3
@@ -55,47 +66,69 @@ that the corpus equals its generator's output, and runs the command above and `m
 
 ## Features that work
 
-Each item is exercised by a test of `make test`; the top-level tests (`TB=top`)
-run the whole switch against the reference model.
+Each item is exercised by a test of `make test`; the top-level tests (`TB=top`) run the
+whole switch against the reference model, the unit testbenches (`TB=prs ing em lpm bmqm sch
+ped obs ctl` and the common cells) each unit against an independent model.
 
 - Per-port ingress: dual-clock packet FIFOs written through a 64-to-core gearbox, runt drop,
   overflow drop with write-pointer rewind, truncation at the per-port maximum length, MAC
-  error marks, receive enable; each drop counted with its reason.
+  error marks, receive enable; every drop counted with its reason, at any drop rate.
 - CPU inject with the 16-byte inject header (through the pipeline as a given port, or
   directed to a port and queue); CPU trap stream with the 16-byte trap header.
 - Packet-level round robin and a packer that starts frames on any 8-byte lane and shares
   words between frames, one word per core cycle.
 - Header parser: Ethernet, two VLAN tags, two MPLS labels, IPv4 or IPv6 with up to two
-  extension headers (hop-by-hop, routing, fragment, destination options, AH), TCP or UDP;
-  presence vector, offsets, 5-tuple with full IPv6 addresses, malformed causes including the
-  IPv4 header checksum, fragmented flag, 256-byte parse window; same-type collision hold;
-  one packet per cycle. Checked against the scapy corpus at every start lane.
-- Exact match: two 4-way hash tables (two copies each for the destination and source
-  lookups) and the overflow CAM, one lookup pair per cycle, table-access writes with
-  read-after-write forwarding in every cycle of a lookup's flight.
-- Resolver (bridging): ingress VLAN, VLAN membership filter, port table, traffic class from
-  port default, PCP or DSCP, discard and trap entries, reserved multicast to the CPU, same-port
-  drop, malformed drop, with drop-reason and trap-reason codes.
+  extension headers, TCP or UDP; presence vector, offsets, 5-tuple with full IPv6 addresses,
+  malformed causes including the IPv4 header checksum, fragmented flag, 256-byte parse window;
+  same-type collision hold; one packet per cycle. Checked against the scapy corpus at every
+  start lane.
+- Exact match: two 4-way hash tables and the overflow CAM, one lookup pair per cycle,
+  read-after-write forwarding of table-access, learn and aging writes in every cycle of a
+  lookup's flight; hardware learning through a rate-limited learn queue (hash 0, hash 1, CAM,
+  learn failure with an interrupt), station moves of dynamic entries, learn-notify mode with
+  a fill-level interrupt, aging sweeper; mirror and copy-to-CPU flags per entry.
+- Prefix match: an eight-level stride-8 trie for IPv4, IPv6 (upper 64 bits) and MPLS labels,
+  one RAM per level, one lookup per cycle at a fixed 9 cycles, route updates committed by
+  pointer swap with a drain status and interrupt.
+- Resolver: ingress VLAN, membership filter, traffic class, router MAC per VLAN with routing
+  enable, next-hop forwarding half, TTL and hop-limit expiry, IPv4 options and fragments,
+  no-route handling (each drop or trap as configured), multicast group table, flood of
+  unknown unicast, broadcast and unknown multicast with the ingress port excluded, mirroring
+  per ingress port, per egress port and per MAC entry, copy-to-CPU, one written precedence of
+  every combination (resolver chapter).
 - Buffer manager: realignment to cell boundaries, two single-port banks with per-bank free
-  lists and the bank rule, aborts on MAC error, truncation, buffer exhaustion mid-frame and no
-  free descriptor, cells freed as they are read.
-- Queue manager: descriptor pool, per-queue lists for every port's queues including the CPU
-  port, one enqueue and one dequeue per cycle with same-queue forwarding, enqueue timestamps.
-- Scheduler: round robin over ports with dispatcher credits, pause at frame boundaries,
-  strict priority over a port's queues, one decision per cycle.
-- Dispatcher: per-port read contexts at no less than line rate (no underrun, asserted),
-  egress FIFOs, core-to-64 gearbox, crossing into tx_clk, tready back-pressure, tuser abort,
-  transmit enable.
-- Counters: 64-bit packet and byte counters per port and direction, per queue (enqueue,
-  dequeue, drop) and per drop reason, read and read-and-clear through table access, with a
-  bounded wait under a full-rate event burst.
+  lists, multicast frames written once with a reference count released in idle link-RAM
+  slots, aborts that release every cell and reference, dynamic per-queue admission
+  thresholds (power-of-two fraction of the free buffer) with reserves and per-port limits for
+  frames and every copy, fixed wait bounds of held writes and of the walker (asserted).
+- Multicast replicator: replication lists walked one candidate per cycle in frame arrival
+  order, per-copy tag operation and egress VID, mirror and CPU copies, per-copy admission,
+  its counters.
+- Queue manager: per-queue lists for every port's queues, one enqueue and one dequeue per
+  cycle with same-queue forwarding, enqueue timestamps, occupancy in packets and cells,
+  bounded descriptor reads under a dequeue every cycle.
+- Scheduler: token-bucket shapers per queue and per port, strict-priority group over a DWRR
+  group, pause at frame boundaries, dispatcher credits, round robin over ready ports, one
+  decision per cycle, configuration and state by table access.
+- Editor and dispatcher: MAC rewrite, VLAN push, pop and rewrite of two tags, MPLS push, pop
+  and swap, TTL and hop-limit decrement with the incremental IPv4 checksum, next-hop rewrite
+  half by table access, realigning shifter (-12 to +16 bytes), per-port read contexts,
+  egress FIFOs, core-to-64 gearbox, crossing into tx_clk, tready, tuser abort, transmit
+  enable.
+- Observability: 64-bit counters per port and direction, per queue, per drop reason, per
+  replicator and exact-match event, atomic snapshot read by table access while counting
+  goes on, per-queue and buffer-wide watermarks (read and read-and-clear), eight-bin latency
+  histograms per queue with programmable edges.
 - Control: AXI4-Lite slave with SLVERR on unmapped addresses and on table-access timeout,
-  register file, indirect read and write of the units' tables, interrupt status, mask and
-  W1C per unit with one level output, init sweep with an init-done bit.
+  register file, indirect read and write of the units' tables with a 16-bit tag, interrupt
+  status, mask and W1C with one level output, init sweep with an init-done bit; a C driver
+  (`sw/`, compiled with warnings as errors by `make sw`) exercised through DPI-C by the
+  top-level run `driver`, which also checks the register header against the RTL packages.
 
 ## Measured results
 
-Each figure names the make target and run that printed it (Edge-switch unless stated).
+Each figure names the make target and run that printed it (Edge-switch unless stated). The
+targets are the requirements' figures.
 
 | target | figure | measured | make target, run |
 |---|---|---|---|
@@ -103,55 +136,79 @@ Each figure names the make target and run that printed it (Edge-switch unless st
 | parser one packet per cycle | back-to-back 64-byte frames | 1,200 frames in 1,200 cycles | `make test TB=prs`, run `rate` |
 | line rate, 64-byte frames, zero drops over 20,000 | 8 ports, tvalid held high, uniform unicast | 20,000 frames, 0 drops | `make test TB=top CFG=edge`, run `line_rate` |
 | the same with 25GbE spacing | | 20,000 frames, 0 drops | `make test TB=top CFG=edge`, run `line_rate_25g` |
-| parser and lookups one packet per cycle over at least 1,000 cycles | ingress FIFOs filled, then released | 3,200 consecutive cycles | `make test TB=top CFG=edge`, run `parser_burst` |
-| parser at 625 MHz, ASAP7 slow corner | setup slack of the parser alone with the shipped mask | +118.8 ps after placement, +42.1 ps after global routing | `make synth-unit UNIT=prs UNIT_STEP=place` (and `grt`) |
-| idle latency at most 40 cycles | last word at the parser input to first word into the egress FIFO | 64 B: 29 cycles; 1,500 B: 15 cycles (Lab-min 28 and 15) | `make test TB=top`, run `idle_latency` |
+| parser and lookups one packet per cycle over at least 1,000 cycles | ingress FIFOs filled, then released | 3,200 consecutive cycles, 0 drops | `make test TB=top CFG=edge`, run `parser_burst` |
+| idle latency at most 40 cycles | last word at the parser input to first word into the egress FIFO, bridged and routed with edits (MAC rewrite, tag push, TTL and checksum) | bridged 64 B 36, 1,500 B 19; routed 64 B 36, 1,500 B 19 cycles (Lab-min 35, 19, 36, 20) | `make test TB=top`, run `idle_latency` |
+| 1-to-8 multicast of 256-byte frames at line rate, no ingress drop, every copy in order | port 0 at line rate, group of all eight ports | 2,000 frames: 0 ingress drops, 16,000 copies delivered in order, 0 lost | `make test TB=top CFG=edge`, run `mc_target` |
+| 7-to-1 incast of 1,500-byte frames: port 0 never idle while its queues hold data, no other port loses a frame | ports 1-7 to port 0 at line rate, port 0 to ports 1-7 | port 0 idle 0 cycles while its queues held data; 0 frames lost to ports 1-7 (120 frames per source) | `make test TB=top CFG=edge`, run `incast` |
+| DWRR shares within 2 % of the weights over 20,000 mixed-size frames | eight queues of one port, distinct weights, all backlogged | largest relative share error 0.17 % (17 basis points) | `make test TB=top CFG=edge`, run `dwrr` |
+| the same in the scheduler alone | every port of the configuration, at least 20,107 frames per port | 1.70 % (Edge), 0.08 % (Lab-min) | `make test TB=sch`, run `dwrr` |
+| queue and port shapers within the scheduler chapter's 1 % tolerance | rates from 1 % to 50 % of 25G | at most 0.13 % | `make test TB=sch`, run `shaper` |
+| the same through the whole switch | | queue 0.05 %, port 0.01 % (Lab-min); the Edge-switch the same | `make test TB=top`, run `shaper` |
+| prefix lookup one per cycle at a fixed latency | every cycle, both families filled to the route mix | 9 cycles, 222,358 lookups checked | `make test TB=lpm CFG=edge`, run `capacity` |
+| learning without stealing lookup slots | learn rate idle / with a lookup every cycle | 2.00 / 20.00 cycles per learn (chapter: at most 32) | `make test TB=em`, run `learn` |
+| buffer wait bounds under a stream of reads | longest held cell write | 31 cycles (chapter's bound 96) | `make test TB=bmqm`, run `bound` |
+| parser at 625 MHz, ASAP7 slow corner | setup slack of the parser alone | +107.5 ps after placement | `make synth-unit UNIT=prs UNIT_STEP=place` |
+| Lab-min synthesis | whole design, slow corner, 625 MHz | 483,813 cells; worst slack +229.2 ps (units as they stood partway through this release's work; not rerun on the final RTL) | `make synth-lab`, `make synth-lab-sta` |
+| Lab-min parser layout | setup and hold at the slow and fast corners | +193.6 ps setup, +40.2 ps hold after global routing; detailed routing not finished | `make pnr PNR_UNITS=prs` |
 
 ## Known issues
 
 Features of the specification not built in this release:
 
-- Prefix-match engine: routed frames (router MAC) are dropped with `DROP_ROUTING`; the
-  next-hop table does not exist yet (`TBL_RSV_NHOP` answers with an error).
-- Multicast replicator: flood, group destinations and mirror copies are dropped with
-  `DROP_REPLICATION`; no copy-to-CPU source; `TBL_RSV_GROUP` answers with an error.
-- Hardware learning and aging (the exact-match engine's maintenance ports are tied off).
-- Admission thresholds and multicast reference counts in the buffer manager.
-- Queue shapers, DWRR group and port shaper (strict priority only); the DWRR, incast and
-  multicast targets are not measured.
-- Header editing and the realigning shifter (frames leave unchanged); `TBL_PED_NHOP` answers
-  with an error.
-- Counter snapshot, watermarks, latency histograms, capture buffer and packet tracer.
-- Coverage and mutant targets of the CI. Synthesis of the whole Edge-switch (`make synth`)
-  has not been run; `make pnr` fails on purpose: the unit-by-unit layout flow that Lab-min
-  needs is not built.
+- Capture buffer and packet tracer of the observability unit (no table, no trace records);
+  the driver's traced-frame read-back is therefore not there either.
+- A frame cut by a port-clock reset is counted as transmitted, and a frame aborted by a
+  source reset at ingress as a MAC error.
+- Coverage and mutant targets of the CI.
+- Layout: `make pnr` has taken the parser of Lab-min through global routing only (detailed
+  routing was stopped unfinished), so it has no router DRC or sign-off figure yet, and the
+  other units are not laid out; the control and observability units and the replicator have
+  no unit wrapper yet.
+  `make synth` (Edge-switch) has a per-unit table but its timing step has not been run. The
+  Edge-switch units other than the parser are not placed at 625 MHz in this release.
+- Lab-min is 483,813 cells after synthesis (`make synth-lab`, on the units as they stood
+  partway through this release's work); four units are above the
+  40,000 cells per unit that the unit-by-unit layout aims at: observability 131,933, editor
+  and dispatcher 103,541, exact match 59,495, aggregator 47,911 (small arrays and pipeline
+  registers in flops; the implementation chapter lists the contributors).
+
+Failing runs kept in the suite (`dv/known_failures.txt`, a line and a reason each):
+
+- `top/lab/mc_random`: a copy to the CPU port leaves with trap reason 0 where `TRAP_COPY`
+  is due, then copies on the CPU port come out of order; the unit at fault is not located.
+- `top/edge/route_change`: 20 frames whose lookups were never seen at the end of a strict
+  run (an ingress overflow or a monitor miss; not decided).
+- `ped/*/smoke, random, ratio, txdis, trap, reset, reset_min` (both configurations): a frame
+  whose cell count disagrees with its length leaves unedited, which the editor chapter does
+  not state; in `smoke` also the next frame is read before the bubble slots of the previous
+  one. `ped/edge/linerate`: each MAC is busy in about 43 % of the window with 64-byte frames
+  in the dispatcher bench, also without edits (the top-level line-rate runs pass).
+- `bmqm/edge/mcast`: the bench does not reach its descriptor-to-enqueue coverage goal (a
+  bench defect; every copy check passes).
 
 Limitations and weaknesses:
 
+- CI takes longer than its ten-minute aim: the Edge-switch performance runs (DWRR over
+  20,000 frames, line rate, incast, multicast) take several minutes each.
 - Every reset input must be held low for at least two cycles of the slowest clock
   (`ctrl_clk`, 10 ns); a shorter pulse can leave a crossing FIFO with stale pointers.
-- Lab-min synthesizes to about 420,000 cells (`make synth-lab`), mostly small arrays below the
-  4,096-bit macro threshold that the RAM wrapper maps to flops; layout, which the requirements
-  allow unit by unit past 40,000 cells, has not been run.
-- Timing at 625 MHz is measured unit by unit only (`make synth-unit UNIT=<unit>`, Edge-switch,
-  ASAP7 slow corner; the implementation chapter of the specification has the table). The
-  parser meets it after placement (+118.8 ps, `UNIT_STEP=place`) and global routing
-  (+42.1 ps, `UNIT_STEP=grt`), the resolver after placement (+330.4 ps); the scheduler,
-  aggregator and dispatcher show positive slack (+239 to +739 ps) only at the floorplan step,
-  which has no wire delay. The exact-match engine, queue manager and
-  buffer manager were not timed: placement of their 516 to 768 RAM macros did not finish, and
-  their floorplan figures show unbuffered address nets to the macros. The exact-match
-  engine's hit-bit RAM (1 bit wide) occupies 128 macros on the Edge-switch. These figures are
-  of the RTL before the buffer manager's read hold; they have not been rerun since.
-- The buffer manager's held writes have no fixed wait bound, and a long unbroken stream of cell
-  reads can delay the walker and then admission (Lab-min).
-- A sustained storm of short dropped frames on several ports can exceed the event bus; the
-  lost drop events are flagged per port.
-- `TBL_QM_PD` waits for a cycle without a dequeue request and can time out under a dequeue
-  on every cycle.
-- A frame cut by a port-clock reset is counted as transmitted; a frame aborted by a source
-  reset at ingress is counted as a MAC error.
-- The table-access tag is 4 bits: a late answer of an access 16 accesses back would end the
-  current one.
-
-Failing runs kept in the suite are listed, each with its reason, in `dv/known_failures.txt`.
+- The next-hop rewrite half is written in two halves by two accesses: a frame may see one
+  half old and the other new (editor chapter; software changes a next hop by pointer swap).
+- The editor takes an extra read slot for a frame that grows past a word boundary (and on
+  the Edge-switch for a multi-word frame that shrinks); with all eight Edge-switch ports at
+  line rate, frames of 129 to 256 bytes that all need one exceed one slot per cycle.
+- Prefix pools hold the specification's route mix, not every prefix set; the Edge-switch
+  prefix engine's init sweep takes 39,424 cycles.
+- Egress mirroring applies to unicast frames only; an inner-tag operation is never set by the
+  resolver or the replicator (the editor supports it).
+- The dispatcher's transmit-disabled drops wait up to about 14,100 cycles behind buffer-manager
+  drop events on their shared event path (bounded, not lost).
+- Learning: hit bits are set only by source lookups with learning enabled; learn events are
+  not filtered before the learn queue; age-outs are not queued for the CPU in notify mode.
+- Interrupt bits of the exact-match engine, prefix engine and replicator have no per-unit view
+  in the control unit.
+- The counter snapshot, watermarks and histograms are exercised by the top-level runs
+  `driver` and `counters` (snapshot against the model; watermark and histogram values only
+  within bounds); the counter engine's unit bench does not cover them yet.
+- The unit benches of the editor, buffer manager and replicator checked planted faults only
+  once, outside the suite; no mutant table of the CI exists yet.
