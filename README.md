@@ -188,8 +188,9 @@ Failing runs kept in the suite (`dv/known_failures.txt`, a line and a reason eac
 
 Limitations and weaknesses:
 
-- CI takes longer than its ten-minute aim: the Edge-switch performance runs (DWRR over
-  20,000 frames, line rate, incast, multicast) take several minutes each.
+- CI takes longer than its ten-minute aim: `.ci/run` took 22 minutes on an 8-core machine,
+  most of it the Edge-switch performance runs (the DWRR run over 20,000 frames alone takes
+  more than ten minutes).
 - Every reset input must be held low for at least two cycles of the slowest clock
   (`ctrl_clk`, 10 ns); a shorter pulse can leave a crossing FIFO with stale pointers.
 - The next-hop rewrite half is written in two halves by two accesses: a frame may see one
