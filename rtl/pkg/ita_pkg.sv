@@ -613,6 +613,150 @@ package ita_pkg;
   } queue_cnt_kind_e;
 
   // -----------------------------------------------------------------------------------------
+  // Packet trace (stages -> OBS tracer). A frame injected with the trace flag leaves one
+  // record per stage it passes, each with that stage's decision (specification, chapter
+  // "Observability unit", packet tracer). Every stage has its own tap; a tap carries at most
+  // one record per cycle. A copy of a multicast frame leaves its own replicator, enqueue,
+  // dequeue, editor and transmit records.
+  // -----------------------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    TRC_ING  = 4'd0,  // aggregator: frame taken from its source onto the core bus
+    TRC_PRS  = 4'd1,  // parser: the parse result
+    TRC_EM   = 4'd2,  // exact match: destination and source lookups
+    TRC_LPM  = 4'd3,  // prefix match: the route lookup (where one was made)
+    TRC_RSV  = 4'd4,  // resolver: the packet descriptor
+    TRC_BM   = 4'd5,  // buffer manager: admission or abort at the frame's end
+    TRC_MCR  = 4'd6,  // replicator: one record per copy made or dropped
+    TRC_ENQ  = 4'd7,  // queue manager: enqueue of the frame or of one copy
+    TRC_DEQ  = 4'd8,  // queue manager: dequeue
+    TRC_EDIT = 4'd9,  // editor: the edits applied
+    TRC_TX   = 4'd10  // dispatcher: frame handed to the MAC or the trap port, or aborted
+  } trc_stage_e;
+  localparam int unsigned NUM_TRC_STAGES = 11;
+  localparam int unsigned TRC_DATA_W = 64;
+
+  // One trace record of one stage: data is the stage's record type below, zero-extended.
+  typedef struct packed {
+    logic                  vld;
+    trace_id_t             id;    // the frame's trace id (inject header)
+    logic                  last;  // the trace of the frame (or copy) ends here: drop or transmit
+    logic [TRC_DATA_W-1:0] data;
+  } trc_tap_t;
+
+  typedef trc_tap_t [NUM_TRC_STAGES-1:0] trc_bus_t;  // indexed by trc_stage_e
+
+  // Stage records. Each is at most TRC_DATA_W bits.
+  typedef struct packed {  // TRC_ING
+    port_t        src_port;
+    inject_mode_e inj_mode;
+    port_t        inj_port;
+    queue_t       inj_queue;
+    len_t         len;
+    ts_t          ts;         // ingress timestamp
+  } trc_ing_t;
+
+  typedef struct packed {  // TRC_PRS
+    hdr_vec_t    present;
+    malformed_e  mal_cause;   // MAL_NONE: not malformed
+    logic        fragmented;
+    logic        parse_stop;
+    logic [15:0] ethertype;
+    logic [7:0]  ip_proto;
+    logic [7:0]  ttl;
+    vid_t        outer_vid;   // VID of the outer tag, 0 without one
+  } trc_prs_t;
+
+  typedef struct packed {  // TRC_EM
+    logic        dst_hit;
+    em_dest_t    dst_dest;
+    logic [1:0]  dst_where;
+    logic [13:0] dst_loc;
+    logic        src_hit;
+    em_dest_t    src_dest;
+    logic [1:0]  src_where;
+    logic [13:0] src_loc;
+  } trc_em_t;
+
+  typedef struct packed {  // TRC_LPM
+    lpm_family_e family;
+    logic        hit;
+    nhop_t       nhop;
+    logic [31:0] key_hi;  // upper 32 bits of the key
+  } trc_lpm_t;
+
+  typedef struct packed {  // TRC_RSV
+    action_e      action;
+    port_t        dst_port;
+    queue_t       dst_queue;
+    group_t       group;
+    drop_reason_e drop_reason;
+    trap_reason_e trap_reason;
+    logic         copy_cpu;
+    logic         mirror;
+    logic         routed;
+    nhop_t        nhop;
+    vid_t         vid;
+    logic [2:0]   tc;
+  } trc_rsv_t;
+
+  typedef struct packed {  // TRC_BM
+    logic              admitted;     // handed to QM (unicast) or to MCR (copies)
+    logic              mcast;        // handed to the replicator
+    drop_reason_e      drop_reason;  // not admitted: why
+    qid_t              qid;          // unicast: the destination queue
+    cell_ptr_t         head;
+    logic [CELL_W-1:0] ncells;
+  } trc_bm_t;
+
+  typedef struct packed {  // TRC_MCR
+    logic         enq;          // copy enqueued
+    drop_reason_e drop_reason;  // copy dropped: why (DROP_NONE when enqueued)
+    port_t        port;
+    queue_t       queue;
+    vlan_op_e     vlan_op;
+    vid_t         vlan_vid;
+    trap_reason_e trap_reason;
+  } trc_mcr_t;
+
+  typedef struct packed {  // TRC_ENQ
+    port_t             port;
+    queue_t            queue;
+    logic              mcast;
+    cell_ptr_t         head;
+    logic [CELL_W-1:0] ncells;
+    logic [23:0]       ts_enq;  // enqueue timestamp, low bits
+  } trc_enq_t;
+
+  typedef struct packed {  // TRC_DEQ
+    port_t       port;
+    queue_t      queue;
+    cell_ptr_t   head;
+    len_t        len;
+    logic [23:0] sojourn;  // dequeue time minus enqueue timestamp (cycles, saturated)
+  } trc_deq_t;
+
+  typedef struct packed {  // TRC_EDIT
+    port_t      port;
+    logic       routed;
+    vlan_op_e   vlan_op;
+    vlan_op_e   vlan1_op;
+    mpls_op_e   mpls_op;
+    logic       trap_hdr;
+    logic [5:0] delta;     // net length change in bytes, two's complement
+    len_t       len_out;   // frame length after the edits
+    logic [7:0] ttl_out;   // TTL, hop limit or MPLS TTL written (0 where none)
+    vid_t       vid_out;   // outer VID after the edits (0 where the frame leaves untagged)
+  } trc_edit_t;
+
+  typedef struct packed {  // TRC_TX
+    port_t      port;
+    len_t       len;
+    logic       aborted;  // sent with tuser (abort), or cut by a reset of the port clock
+    logic [1:0] cause;    // aborted: 0 frame marked in error, 1 port-clock reset, 2 tx disable
+    ts_t        ts;       // core cycle of the record
+  } trc_tx_t;
+
+  // -----------------------------------------------------------------------------------------
   // Interrupt events: one-cycle pulses from the units into the control unit's status bits
   // -----------------------------------------------------------------------------------------
   typedef enum int unsigned {
