@@ -62,6 +62,7 @@ package ita_cfg_pkg;
     int unsigned NGROUPS;        // multicast groups
     int unsigned REP_ENTRIES;    // replication-list entries over all groups
     int unsigned CAPTURE;        // capture buffer entries
+    int unsigned TRACE_RECORDS;  // packet-tracer record buffer entries
     int unsigned VLANS;          // VLAN table entries (VIDs at or above: unknown VLAN)
     int unsigned MAX_FRAME_B;    // largest frame in bytes
     int unsigned ING_ROWS;       // rows (core words) of each MAC port's ingress packet FIFO
@@ -85,6 +86,7 @@ package ita_cfg_pkg;
       NGROUPS: 1024,
       REP_ENTRIES: 4096,
       CAPTURE: 256,
+      TRACE_RECORDS: 512,
       VLANS: 4096,
       MAX_FRAME_B: 9216,
       ING_ROWS: 512,
@@ -108,6 +110,7 @@ package ita_cfg_pkg;
       NGROUPS: 8,
       REP_ENTRIES: 32,
       CAPTURE: 16,
+      TRACE_RECORDS: 64,
       VLANS: 64,
       MAX_FRAME_B: 2048,
       ING_ROWS: 256,
