@@ -272,13 +272,22 @@ TBL_OBS_WM           0x97 ``{buf[7], qid[6:0]}``; buf 1:    bits 15:0 highest oc
 TBL_OBS_CTRL         0x98 ``entry[2:0]``; 0 snapshot        entry 0: bit 0 COPY_BUSY, bits
                           (a write requests one), 1 to 7    15:8 COUNT, bits 63:32 TS;
                           histogram edges E0 to E6          entries 1 to 7: bits 31:0 edge
+TBL_OBS_TRC_CTRL     0x9C ``entry[1:0]``; 0 control, 1      entry 0: bit 0 EN, bit 1 WRAP,
+                          status, 2 count                   bit 8 CLR (write); entry 1:
+                                                            WPTR, WRAPPED, FULL, WRITTEN,
+                                                            LOST_FULL, LOST_BUSY; entry 2:
+                                                            COMPLETE (chapter "Packet
+                                                            tracer")
+TBL_OBS_TRC_REC      0x9D slot, below                       one trace record: DATA, ID,
+                          ``CFG.TRACE_RECORDS``             STAGE, LAST, VALID, TS (chapter
+                                                            "Packet tracer"); read only
 ==================== ==== ================================= ================================
 
 The counter tables (0x90 to 0x96) are read only (a write is answered with the error flag, so
 ``SLVERR``), an index outside the layout or range is answered with the error flag, and CLR
 reads and clears the entry atomically (refused on a snapshot read). TBL_OBS_WM takes CLR as
-"set the highest occupancy to the occupancy now". Table ids 0x99 to 0x9F are reserved for the
-capture buffer and the packet tracer of the same unit.
+"set the highest occupancy to the occupancy now". Table ids 0x99 to 0x9B and 0x9E to 0x9F are
+reserved for the capture buffer of the same unit; 0x9C and 0x9D are the packet tracer's.
 
 Interrupts
 ----------
@@ -317,10 +326,11 @@ u Unit   Event bits
 3 RSV    7 (0x0000_0080)
 4 BM     2, 3 (0x0000_000C)
 5 PED    6 (0x0000_0040)
+6 EM     8, 9, 10 (0x0000_0700)
+7 LPM    11 (0x0000_0800)
+8 OBS    12, 13 (0x0000_3000)
+9 MCR    14 (0x0000_4000)
 = ====== ===========================
-
-Event bits 8 to 14 belong to no interrupt unit yet: they are in IRQ_STATUS, IRQ_MASK,
-IRQ_PENDING and IRQ_SUMMARY.ANY, but in no IRQ_UNIT register and no IRQ_SUMMARY.UNIT bit.
 
 An event pulse sets its IRQ_STATUS bit the next core cycle; an event in the same cycle as a
 W1C write of its bit leaves the bit set. The interrupt output ``o_irq`` (level, active high,

@@ -241,7 +241,11 @@
 #define ITA_IRQ_UNIT_RSV           3u
 #define ITA_IRQ_UNIT_BM            4u
 #define ITA_IRQ_UNIT_PED           5u
-#define ITA_NUM_IRQ_UNITS          6u
+#define ITA_IRQ_UNIT_EM            6u
+#define ITA_IRQ_UNIT_LPM           7u
+#define ITA_IRQ_UNIT_OBS           8u
+#define ITA_IRQ_UNIT_MCR           9u
+#define ITA_NUM_IRQ_UNITS          10u
 
 #define ITA_IRQ_BITS_CTL           (ITA_IRQ_TA_TIMEOUT | ITA_IRQ_INIT_DONE)
 #define ITA_IRQ_BITS_ING           (ITA_IRQ_ING_DROP)
@@ -249,6 +253,11 @@
 #define ITA_IRQ_BITS_RSV           (ITA_IRQ_RSV_TRAP)
 #define ITA_IRQ_BITS_BM            (ITA_IRQ_BM_EXHAUSTED | ITA_IRQ_BM_NO_PD)
 #define ITA_IRQ_BITS_PED           (ITA_IRQ_PED_UNDERRUN)
+#define ITA_IRQ_BITS_EM \
+  (ITA_IRQ_EM_LEARN_FAIL | ITA_IRQ_EM_LEARN_NTF | ITA_IRQ_EM_AGE_OUT)
+#define ITA_IRQ_BITS_LPM           (ITA_IRQ_LPM_DRAINED)
+#define ITA_IRQ_BITS_OBS           (ITA_IRQ_OBS_CAPTURE | ITA_IRQ_OBS_TRACE)
+#define ITA_IRQ_BITS_MCR           (ITA_IRQ_MCR_DROP)
 
 /* ---------------------------------------------------------------------------------------- */
 /* Per-port block, MAC ports 0 to PORTS-1 (CONFIG0.PORTS)                                   */

@@ -18,7 +18,14 @@ class ita_mdl_irq;
   localparam int unsigned EV_INIT_DONE = 5;
   localparam int unsigned EV_PED_UNDERRUN = 6;
   localparam int unsigned EV_RSV_TRAP = 7;
-  localparam int unsigned UNITS = 6;  // CTL, ING, PRS, RSV, BM, PED
+  localparam int unsigned EV_EM_LEARN_FAIL = 8;
+  localparam int unsigned EV_EM_LEARN_NTF = 9;
+  localparam int unsigned EV_EM_AGE_OUT = 10;
+  localparam int unsigned EV_LPM_DRAINED = 11;
+  localparam int unsigned EV_OBS_CAPTURE = 12;
+  localparam int unsigned EV_OBS_TRACE = 13;
+  localparam int unsigned EV_MCR_DROP = 14;
+  localparam int unsigned UNITS = 10;  // CTL, ING, PRS, RSV, BM, PED, EM, LPM, OBS, MCR
   localparam int unsigned SUMMARY_ANY = 31;
 
   bit [31:0] status;
@@ -43,6 +50,10 @@ class ita_mdl_irq;
       3: return 32'd1 << EV_RSV_TRAP;
       4: return (32'd1 << EV_BM_EXHAUSTED) | (32'd1 << EV_BM_NO_PD);
       5: return 32'd1 << EV_PED_UNDERRUN;
+      6: return (32'd1 << EV_EM_LEARN_FAIL) | (32'd1 << EV_EM_LEARN_NTF) | (32'd1 << EV_EM_AGE_OUT);
+      7: return 32'd1 << EV_LPM_DRAINED;
+      8: return (32'd1 << EV_OBS_CAPTURE) | (32'd1 << EV_OBS_TRACE);
+      9: return 32'd1 << EV_MCR_DROP;
       default: return '0;
     endcase
   endfunction

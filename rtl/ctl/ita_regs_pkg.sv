@@ -124,9 +124,13 @@ package ita_regs_pkg;
     IRQ_UNIT_PRS = 2,
     IRQ_UNIT_RSV = 3,
     IRQ_UNIT_BM  = 4,
-    IRQ_UNIT_PED = 5
+    IRQ_UNIT_PED = 5,
+    IRQ_UNIT_EM  = 6,
+    IRQ_UNIT_LPM = 7,
+    IRQ_UNIT_OBS = 8,
+    IRQ_UNIT_MCR = 9
   } irq_unit_e;
-  localparam int unsigned NUM_IRQ_UNITS = 6;
+  localparam int unsigned NUM_IRQ_UNITS = 10;
 
   // Event bits owned by each unit (ita_pkg::irq_bit_e positions).
   localparam logic [31:0] IRQ_BITS_CTL = 32'h0000_0030;  // TA timeout, init done
@@ -135,6 +139,10 @@ package ita_regs_pkg;
   localparam logic [31:0] IRQ_BITS_RSV = 32'h0000_0080;  // trap
   localparam logic [31:0] IRQ_BITS_BM = 32'h0000_000C;  // buffer exhausted, no descriptor
   localparam logic [31:0] IRQ_BITS_PED = 32'h0000_0040;  // transmit underrun
+  localparam logic [31:0] IRQ_BITS_EM = 32'h0000_0700;  // learn failure, learn notify, age-out
+  localparam logic [31:0] IRQ_BITS_LPM = 32'h0000_0800;  // drained
+  localparam logic [31:0] IRQ_BITS_OBS = 32'h0000_3000;  // capture, trace complete
+  localparam logic [31:0] IRQ_BITS_MCR = 32'h0000_4000;  // copy dropped
 
   function automatic logic [31:0] irq_unit_bits(int unsigned u);
     case (u)
@@ -144,6 +152,10 @@ package ita_regs_pkg;
       IRQ_UNIT_RSV: return IRQ_BITS_RSV;
       IRQ_UNIT_BM:  return IRQ_BITS_BM;
       IRQ_UNIT_PED: return IRQ_BITS_PED;
+      IRQ_UNIT_EM:  return IRQ_BITS_EM;
+      IRQ_UNIT_LPM: return IRQ_BITS_LPM;
+      IRQ_UNIT_OBS: return IRQ_BITS_OBS;
+      IRQ_UNIT_MCR: return IRQ_BITS_MCR;
       default:      return 32'h0;
     endcase
   endfunction
