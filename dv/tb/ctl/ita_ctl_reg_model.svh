@@ -61,8 +61,20 @@ class ita_ctl_reg_model;
   bit                 tx_en      [8];
   logic        [13:0] max_len    [8];
 
-  // Event bits of the interrupt units 0..5 (table "Interrupt units")
-  localparam logic [31:0] UNIT_BITS[6] = '{32'h30, 32'h01, 32'h02, 32'h80, 32'h0C, 32'h40};
+  // Event bits of the interrupt units 0..9 (table "Interrupt units")
+  localparam int unsigned IRQ_UNITS = 10;
+  localparam logic [31:0] UNIT_BITS[IRQ_UNITS] = '{
+      32'h30,
+      32'h01,
+      32'h02,
+      32'h80,
+      32'h0C,
+      32'h40,
+      32'h700,
+      32'h800,
+      32'h3000,
+      32'h4000
+  };
 
   function new(int unsigned nports, int unsigned lanes, int unsigned nqueues, int unsigned ncells,
                int unsigned max_frame, int unsigned npds);
@@ -132,7 +144,7 @@ class ita_ctl_reg_model;
       idx = (a - 16'h0120) / 4;
       return K_TA_RDATA;
     end
-    if (a >= 16'h0280 && a < 16'h0280 + 16'd48) begin
+    if (a >= 16'h0280 && a < 16'h0280 + 16'(8 * IRQ_UNITS)) begin
       idx = (a - 16'h0280) / 8;
       return ((a - 16'h0280) % 8 == 0) ? K_IRQ_USTATUS : K_IRQ_UMASK;
     end
@@ -154,7 +166,7 @@ class ita_ctl_reg_model;
   function logic [31:0] summary();
     logic [31:0] s;
     s = '0;
-    for (int u = 0; u < 6; u++) s[u] = |(pending() & UNIT_BITS[u]);
+    for (int u = 0; u < IRQ_UNITS; u++) s[u] = |(pending() & UNIT_BITS[u]);
     s[31] = |pending();
     return s;
   endfunction

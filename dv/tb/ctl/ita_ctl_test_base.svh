@@ -109,10 +109,10 @@ class ita_ctl_test_base;
         16'h0038,
         16'h0130,
         16'h0214,
-        16'h02B0,
+        16'h02D0,
         16'h0300
     };
-    for (int u = 0; u < 6; u++) begin
+    for (int u = 0; u < ita_ctl_reg_model::IRQ_UNITS; u++) begin
       a.push_back(16'h0280 + 16'(8 * u));
       a.push_back(16'h0284 + 16'(8 * u));
     end

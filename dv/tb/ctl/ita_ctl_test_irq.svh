@@ -26,7 +26,7 @@ class ita_ctl_test_irq extends ita_ctl_test_base;
     rd_chk(16'h0208);
     rd_chk(16'h020C);
     rd_chk(16'h0200);
-    for (int u = 0; u < 6; u++) begin
+    for (int u = 0; u < ita_ctl_reg_model::IRQ_UNITS; u++) begin
       rd_chk(16'h0280 + 16'(8 * u));
       rd_chk(16'h0284 + 16'(8 * u));
     end
@@ -73,7 +73,7 @@ class ita_ctl_test_irq extends ita_ctl_test_base;
     end
     // Each unit alone unmasked: its summary bit and the level
     wr(16'h0210, 32'hFFFF_FFFF);
-    for (int u = 0; u < 6; u++) begin
+    for (int u = 0; u < ita_ctl_reg_model::IRQ_UNITS; u++) begin
       wr(16'h0208, 32'hFFFF_FFFF);
       wr(16'h0284 + 16'(8 * u), 32'h0);
       views();

@@ -56,8 +56,8 @@ class ita_ctl_test_random extends ita_ctl_test_base;
         16'h0204,
         16'h0210
     };
-    for (int u = 0; u < 6; u++) a.push_back(16'h0284 + 16'(8 * u));
-    for (int u = 0; u < 6; u++) a.push_back(16'h0280 + 16'(8 * u));
+    for (int u = 0; u < ita_ctl_reg_model::IRQ_UNITS; u++) a.push_back(16'h0284 + 16'(8 * u));
+    for (int u = 0; u < ita_ctl_reg_model::IRQ_UNITS; u++) a.push_back(16'h0280 + 16'(8 * u));
     for (int p = 0; p < nports; p++) begin
       a.push_back(16'h1000 + 16'(16 * p));
       a.push_back(16'h1004 + 16'(16 * p));

@@ -90,7 +90,7 @@ class ita_ctl_test_regs extends ita_ctl_test_base;
     rw_random(16'h0108, 8);  // TA_TIMEOUT
     for (int w = 0; w < 4; w++) rw_random(16'h0110 + 16'(4 * w), 4);
     rw_random(16'h0208, 8);  // IRQ_MASK
-    for (int u = 0; u < 6; u++) rw_random(16'h0284 + 16'(8 * u), 4);
+    for (int u = 0; u < ita_ctl_reg_model::IRQ_UNITS; u++) rw_random(16'h0284 + 16'(8 * u), 4);
     wr(16'h0208, 32'hFFFF_FFFF);
     for (int p = 0; p < nports; p++) begin
       for (int i = 0; i < 6; i++) begin
