@@ -37,28 +37,31 @@ package ita_pkg;
   // Drop reasons: every discarded frame carries exactly one, and is counted once
   // -----------------------------------------------------------------------------------------
   typedef enum logic [5:0] {
-    DROP_NONE          = 6'd0,
-    DROP_ING_OVERFLOW  = 6'd1,   // ingress packet FIFO full in the middle of a frame
-    DROP_RUNT          = 6'd2,   // frame shorter than 60 bytes
-    DROP_OVERSIZE      = 6'd3,   // frame longer than the port maximum, truncated
-    DROP_MAC_ERROR     = 6'd4,   // tuser error on the last ingress beat
-    DROP_RX_DISABLED   = 6'd5,   // receive disabled on the port
-    DROP_MALFORMED     = 6'd6,   // parser malformed mark
-    DROP_UNKNOWN_VLAN  = 6'd7,   // VLAN not in the VLAN table or not valid
-    DROP_VLAN_FILTER   = 6'd8,   // ingress port not a member of the VLAN
-    DROP_SAME_PORT     = 6'd9,   // destination equals the ingress port
-    DROP_DISCARD_ENTRY = 6'd10,  // MAC entry with the discard action
-    DROP_NO_ROUTE      = 6'd11,  // routed frame without a matching prefix
-    DROP_TTL_EXPIRED   = 6'd12,  // TTL or hop limit expired and not trapped
-    DROP_ADMISSION     = 6'd13,  // dynamic threshold of the destination queue
-    DROP_BUF_EXHAUSTED = 6'd14,  // no free cell in the middle of a frame
-    DROP_NO_DESCRIPTOR = 6'd15,  // no free packet descriptor
-    DROP_EMPTY_GROUP   = 6'd16,  // flood or multicast group without members
-    DROP_NEXT_HOP      = 6'd17,  // route or next hop with the drop action
-    DROP_IP_EXCEPTION  = 6'd18,  // routed frame with IPv4 options or a fragment, set to drop
-    DROP_TX_DISABLED   = 6'd19,  // transmit disabled on the egress port
-    DROP_INJECT_HEADER = 6'd20,  // invalid CPU inject header
-    DROP_SRC_DISCARD   = 6'd21   // source MAC entry with the discard action
+    DROP_NONE           = 6'd0,
+    DROP_ING_OVERFLOW   = 6'd1,   // ingress packet FIFO full in the middle of a frame
+    DROP_RUNT           = 6'd2,   // frame shorter than 60 bytes
+    DROP_OVERSIZE       = 6'd3,   // frame longer than the port maximum, truncated
+    DROP_MAC_ERROR      = 6'd4,   // tuser error on the last ingress beat
+    DROP_RX_DISABLED    = 6'd5,   // receive disabled on the port
+    DROP_MALFORMED      = 6'd6,   // parser malformed mark
+    DROP_UNKNOWN_VLAN   = 6'd7,   // VLAN not in the VLAN table or not valid
+    DROP_VLAN_FILTER    = 6'd8,   // ingress port not a member of the VLAN
+    DROP_SAME_PORT      = 6'd9,   // destination equals the ingress port
+    DROP_DISCARD_ENTRY  = 6'd10,  // MAC entry with the discard action
+    DROP_NO_ROUTE       = 6'd11,  // routed frame without a matching prefix
+    DROP_TTL_EXPIRED    = 6'd12,  // TTL or hop limit expired and not trapped
+    DROP_ADMISSION      = 6'd13,  // dynamic threshold of the destination queue
+    DROP_BUF_EXHAUSTED  = 6'd14,  // no free cell in the middle of a frame
+    DROP_NO_DESCRIPTOR  = 6'd15,  // no free packet descriptor
+    DROP_EMPTY_GROUP    = 6'd16,  // flood or multicast group without members
+    DROP_NEXT_HOP       = 6'd17,  // route or next hop with the drop action
+    DROP_IP_EXCEPTION   = 6'd18,  // routed frame with IPv4 options or a fragment, set to drop
+    DROP_TX_DISABLED    = 6'd19,  // transmit disabled on the egress port
+    DROP_INJECT_HEADER  = 6'd20,  // invalid CPU inject header
+    DROP_SRC_DISCARD    = 6'd21,  // source MAC entry with the discard action
+    // Aborted on the egress stream (counted at the transmit side, never as transmitted)
+    DROP_TX_ABORT_RESET = 6'd22,  // frame cut or flushed by a reset of its port clock
+    DROP_TX_ABORT_BAD   = 6'd23   // frame known bad, sent with the abort (tuser)
   } drop_reason_e;
   localparam int unsigned NUM_DROP_REASONS = 32;  // counter slots reserved for drop reasons
 
@@ -492,46 +495,51 @@ package ita_pkg;
   localparam int unsigned TA_CLAIM_WAIT = 16;
 
   typedef enum logic [7:0] {
-    TBL_NONE         = 8'h00,
-    TBL_ING_PORT     = 8'h01,  // ingress port status and FIFO levels
-    TBL_EM_BUCKET0   = 8'h10,  // hash 0 buckets: index = {bucket, way}
-    TBL_EM_BUCKET1   = 8'h11,  // hash 1 buckets: index = {bucket, way}
-    TBL_EM_CAM       = 8'h12,  // overflow CAM slots
-    TBL_EM_LEARNQ    = 8'h13,  // learn queue: a read pops the head entry
-    TBL_EM_CFG       = 8'h14,  // learning and aging configuration, index 0
-    TBL_LPM_NODE     = 8'h20,  // trie nodes: index = {level, node}
-    TBL_LPM_ROOT     = 8'h21,  // per-family roots: index = family
-    TBL_LPM_STATUS   = 8'h22,  // drain status and pool sizes (read only)
-    TBL_RSV_VLAN     = 8'h30,  // VLAN table
-    TBL_RSV_PORT     = 8'h31,  // port configuration
-    TBL_RSV_PCP_MAP  = 8'h32,  // PCP to traffic class
-    TBL_RSV_DSCP_MAP = 8'h33,  // DSCP to traffic class
-    TBL_RSV_NHOP     = 8'h34,  // next hop, forwarding half
-    TBL_RSV_GROUP    = 8'h35,  // multicast groups
-    TBL_RSV_CONFIG   = 8'h36,  // resolver configuration: mirror destination, route exceptions
-    TBL_MCR_LIST     = 8'h40,  // replication lists
-    TBL_MCR_STATUS   = 8'h41,  // replicator status and counts (read only)
-    TBL_BM_CELL      = 8'h50,  // buffer cells: index = {cell, 128-bit quarter}
-    TBL_BM_LINK      = 8'h51,  // cell link entries
-    TBL_BM_STATUS    = 8'h52,  // free counts per bank
-    TBL_BM_QADM      = 8'h53,  // admission per queue (alpha, reserve): index = global queue id
-    TBL_BM_PADM      = 8'h54,  // admission per port (cell limit): index = port
-    TBL_BM_ADM       = 8'h55,  // admission and reference state (read only)
-    TBL_QM_QUEUE     = 8'h60,  // queue pointers and depths: index = global queue id
-    TBL_QM_PD        = 8'h61,  // packet descriptors
-    TBL_SCH_QUEUE    = 8'h70,  // queue scheduling configuration: index = global queue id
-    TBL_SCH_PORT     = 8'h71,  // port scheduling configuration: index = port
-    TBL_SCH_STATE    = 8'h72,  // scheduler state (read only): index = queue id, 0x80 + port
-    TBL_PED_NHOP     = 8'h80,  // next hop, rewrite half
-    TBL_OBS_PORT_CNT = 8'h90,  // port counters: index = {direction, port}
-    TBL_OBS_Q_CNT    = 8'h91,  // queue counters: index = {kind, global queue id}
-    TBL_OBS_DROP_CNT = 8'h92,  // drop-reason counters: index = reason
-    TBL_OBS_MC_CNT   = 8'h93,  // replicator copy counters: index = {kind, global queue id}
-    TBL_OBS_MC_DROP  = 8'h94,  // replicator copy drop counters: index = reason
-    TBL_OBS_EM_CNT   = 8'h95,  // exact-match maintenance counters: index = em_evt_e
-    TBL_OBS_HIST     = 8'h96,  // latency histogram bins: index = {global queue id, bin}
-    TBL_OBS_WM       = 8'h97,  // occupancy watermarks: index = {buffer, global queue id}
-    TBL_OBS_CTRL     = 8'h98   // snapshot request and status, histogram bin edges
+    TBL_NONE          = 8'h00,
+    TBL_ING_PORT      = 8'h01,  // ingress port status and FIFO levels
+    TBL_EM_BUCKET0    = 8'h10,  // hash 0 buckets: index = {bucket, way}
+    TBL_EM_BUCKET1    = 8'h11,  // hash 1 buckets: index = {bucket, way}
+    TBL_EM_CAM        = 8'h12,  // overflow CAM slots
+    TBL_EM_LEARNQ     = 8'h13,  // learn queue: a read pops the head entry
+    TBL_EM_CFG        = 8'h14,  // learning and aging configuration, index 0
+    TBL_LPM_NODE      = 8'h20,  // trie nodes: index = {level, node}
+    TBL_LPM_ROOT      = 8'h21,  // per-family roots: index = family
+    TBL_LPM_STATUS    = 8'h22,  // drain status and pool sizes (read only)
+    TBL_RSV_VLAN      = 8'h30,  // VLAN table
+    TBL_RSV_PORT      = 8'h31,  // port configuration
+    TBL_RSV_PCP_MAP   = 8'h32,  // PCP to traffic class
+    TBL_RSV_DSCP_MAP  = 8'h33,  // DSCP to traffic class
+    TBL_RSV_NHOP      = 8'h34,  // next hop, forwarding half
+    TBL_RSV_GROUP     = 8'h35,  // multicast groups
+    TBL_RSV_CONFIG    = 8'h36,  // resolver configuration: mirror destination, route exceptions
+    TBL_MCR_LIST      = 8'h40,  // replication lists
+    TBL_MCR_STATUS    = 8'h41,  // replicator status and counts (read only)
+    TBL_BM_CELL       = 8'h50,  // buffer cells: index = {cell, 128-bit quarter}
+    TBL_BM_LINK       = 8'h51,  // cell link entries
+    TBL_BM_STATUS     = 8'h52,  // free counts per bank
+    TBL_BM_QADM       = 8'h53,  // admission per queue (alpha, reserve): index = global queue id
+    TBL_BM_PADM       = 8'h54,  // admission per port (cell limit): index = port
+    TBL_BM_ADM        = 8'h55,  // admission and reference state (read only)
+    TBL_QM_QUEUE      = 8'h60,  // queue pointers and depths: index = global queue id
+    TBL_QM_PD         = 8'h61,  // packet descriptors
+    TBL_SCH_QUEUE     = 8'h70,  // queue scheduling configuration: index = global queue id
+    TBL_SCH_PORT      = 8'h71,  // port scheduling configuration: index = port
+    TBL_SCH_STATE     = 8'h72,  // scheduler state (read only): index = queue id, 0x80 + port
+    TBL_PED_NHOP      = 8'h80,  // next hop, rewrite half
+    TBL_OBS_PORT_CNT  = 8'h90,  // port counters: index = {direction, port}
+    TBL_OBS_Q_CNT     = 8'h91,  // queue counters: index = {kind, global queue id}
+    TBL_OBS_DROP_CNT  = 8'h92,  // drop-reason counters: index = reason
+    TBL_OBS_MC_CNT    = 8'h93,  // replicator copy counters: index = {kind, global queue id}
+    TBL_OBS_MC_DROP   = 8'h94,  // replicator copy drop counters: index = reason
+    TBL_OBS_EM_CNT    = 8'h95,  // exact-match maintenance counters: index = em_evt_e
+    TBL_OBS_HIST      = 8'h96,  // latency histogram bins: index = {global queue id, bin}
+    TBL_OBS_WM        = 8'h97,  // occupancy watermarks: index = {buffer, global queue id}
+    TBL_OBS_CTRL      = 8'h98,  // snapshot request and status, histogram bin edges
+    TBL_OBS_CAP_CFG   = 8'h99,  // capture control, status and trigger words: index = entry
+    TBL_OBS_CAP_META  = 8'h9A,  // capture record metadata: index = entry
+    TBL_OBS_CAP_BYTES = 8'h9B,  // capture record bytes: index = {entry, 16-byte chunk}
+    TBL_OBS_TRC_CTRL  = 8'h9C,  // packet tracer control, status and counts: index = entry
+    TBL_OBS_TRC_REC   = 8'h9D   // packet tracer records: index = record slot
   } table_id_e;
 
   typedef struct packed {
@@ -613,6 +621,23 @@ package ita_pkg;
   } queue_cnt_kind_e;
 
   // -----------------------------------------------------------------------------------------
+  // Capture tap (BM -> OBS capture buffer): the realigned cell words that the buffer
+  // manager's aligner hands its writer (the word beside it, logic [CFG.CORE_W-1:0]) and each
+  // join of a frame record with its descriptor (specification, chapter "Observability unit",
+  // capture buffer).
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic      wvld;       // a cell word is taken by the writer this cycle
+    logic      wfirst;     // ... and it is its frame's first cell word
+    logic      joined;     // a frame record and its descriptor are joined this cycle
+    pkt_desc_t desc;       // joined: the descriptor
+    len_t      len;        // join: the frame length counted from the words
+    logic      err;        // join: error mark on the frame's last word
+    logic      err_trunc;  // join: ... and the error is truncation
+    logic      exhausted;  // join: a cell could not be allocated
+  } cap_tap_t;
+
+  // -----------------------------------------------------------------------------------------
   // Packet trace (stages -> OBS tracer). A frame injected with the trace flag leaves one
   // record per stage it passes, each with that stage's decision (specification, chapter
   // "Observability unit", packet tracer). Every stage has its own tap; a tap carries at most
@@ -651,8 +676,9 @@ package ita_pkg;
     inject_mode_e inj_mode;
     port_t        inj_port;
     queue_t       inj_queue;
-    len_t         len;
-    ts_t          ts;         // ingress timestamp
+    len_t         len;          // dropped: the bytes received (inject header excluded)
+    drop_reason_e drop_reason;  // DROP_NONE, or why the aggregator dropped the frame
+    logic [23:0]  ts;           // ingress timestamp, low bits (0 for a dropped frame)
   } trc_ing_t;
 
   typedef struct packed {  // TRC_PRS
@@ -677,11 +703,12 @@ package ita_pkg;
     logic [13:0] src_loc;
   } trc_em_t;
 
+  // The key is not in the record: the resolver would need a delay line to hold it until the
+  // result; it is the parse result's destination address or label.
   typedef struct packed {  // TRC_LPM
     lpm_family_e family;
     logic        hit;
     nhop_t       nhop;
-    logic [31:0] key_hi;  // upper 32 bits of the key
   } trc_lpm_t;
 
   typedef struct packed {  // TRC_RSV
@@ -745,7 +772,7 @@ package ita_pkg;
     logic [5:0] delta;     // net length change in bytes, two's complement
     len_t       len_out;   // frame length after the edits
     logic [7:0] ttl_out;   // TTL, hop limit or MPLS TTL written (0 where none)
-    vid_t       vid_out;   // outer VID after the edits (0 where the frame leaves untagged)
+    vid_t       vid_out;   // outer VID after the edits (0 untagged, and on the CPU port)
   } trc_edit_t;
 
   typedef struct packed {  // TRC_TX
