@@ -18,12 +18,14 @@ beats and the port clocks; the CPU port's frames get the trap header. See `Edito
 
 Files: ``ita_ped_pkg.sv`` (stage record, FIFO entry types, rate rule, trap header layout,
 descriptor check, next-hop rewrite half, edit plan), ``ita_ped.sv`` (top: read arbitration,
-read tag pipeline, next-hop table and its table access, drop events), ``ita_ped_rdctx.sv``
+read tag pipeline, next-hop table and its table access), ``ita_ped_txev.sv`` (transmit
+event merge, drop event queue, transmit trace table and record), ``ita_ped_rdctx.sv``
 (read context of one port), ``ita_ped_edit.sv`` (editor: IP edits, header snapshot, rotator,
 merge, rebuilt header), ``ita_ped_hdr.sv`` (rebuilt part of the header), ``ita_ped_disp.sv``
-(dispatcher), ``ita_ped_eport.sv`` (egress path of one port), ``ita_ped_gearbox.sv`` (core
+(dispatcher), ``ita_ped_eport.sv`` (egress path of one port and its transmit records),
+``ita_ped_nh_ram.sv`` (one half of the next-hop table), ``ita_ped_gearbox.sv`` (core
 width to 64 bits, trap header insertion), ``ita_ped_tx.sv`` (transmit side in the port
-clock).
+clock, transmit record).
 
 Function
 --------
@@ -93,11 +95,17 @@ Function
   started is sent to its end. In core_clk, the level synchronized by the port's one two-flop
   synchronizer (``ita_sync_2ff``) is ``o_pause[p]`` to the scheduler, which stops new
   dequeues for the port, so that frames do not pile up behind a paused MAC.
-* **Events.** ``o_evt_tx`` per sent frame, with the dispatcher's write of its last word:
-  ``idx`` = port (the CPU port is ``NPORTS``), ``bytes`` = bytes on the egress stream (the
-  edited frame length, ``len`` + ``delta``; on the CPU port the stored length plus the 16
-  header bytes). ``o_irq_underrun``: one-cycle
-  pulse on a transmit underrun, which the rate rule excludes (asserted).
+* **Events.** Frames are counted where they leave: at the transmit side, from the transmit
+  record of each frame (see `Transmit records`_). ``o_evt_tx`` per frame sent whole: ``idx``
+  = port (the CPU port is ``NPORTS``), ``bytes`` = bytes the MAC took (the edited frame
+  length, ``len`` + ``delta``; on the CPU port the stored length plus the 16 header bytes). A
+  frame that leaves with the abort (known bad) is counted as the drop ``DROP_TX_ABORT_BAD``
+  with the bytes the MAC took, and a frame cut or flushed by a reset of its port clock as
+  ``DROP_TX_ABORT_RESET`` with 0 bytes, both on ``o_evt_drop``; none of them is in
+  ``o_evt_tx``. ``o_irq_underrun``: one-cycle pulse on a transmit underrun, which the rate
+  rule excludes (asserted).
+* **Trace taps.** ``o_trc_edit`` and ``o_trc_tx``: one record each per traced frame (see
+  `Trace records`_).
 
 Interfaces
 ----------
@@ -156,18 +164,29 @@ Interfaces
      - in / out
      - ``ta_req_t``, ``ta_rsp_t``
      - table access (``TBL_PED_NHOP``, see `Next-hop rewrite half`_)
+   * - ``i_ts``
+     - in
+     - ``ts_t``
+     - timestamp in core cycles (CTL), for the transmit trace record
    * - ``o_evt_tx``
      - out
      - ``cnt_evt_t``
-     - transmitted frame
+     - frame sent whole (counted from its transmit record)
    * - ``o_evt_drop``, ``i_evt_drop_busy``
      - out / in
      - ``cnt_evt_t``, 1
-     - ``DROP_TX_DISABLED`` events, held while busy (merged into ``drop_core`` by BM)
+     - ``DROP_TX_DISABLED``, ``DROP_TX_ABORT_BAD`` and ``DROP_TX_ABORT_RESET`` events, held
+       while busy (merged into ``drop_core`` by BM)
    * - ``o_irq_underrun``
      - out
      - 1
      - interrupt event ``IRQ_PED_UNDERRUN`` (pulse)
+   * - ``o_trc_edit``, ``o_trc_tx``
+     - out
+     - ``trc_tap_t``
+     - packet-trace taps of the editor (``trc_edit_t``) and of the transmit side
+       (``trc_tx_t``, ``last`` = 1); the top connects them to ``trc[TRC_EDIT]`` and
+       ``trc[TRC_TX]``
    * - ``i_tx_clk``, ``i_tx_rst_n``
      - in
      - ``[NPORTS]``
@@ -320,24 +339,29 @@ Credits and line rate
      - taken at the scheduler's decision, returned at the context load
    * - core-side egress FIFO (read credits)
      - 4 words of 512 bits (4 cells)
-     - 8 words of 128 bits (2 cells)
-     - taken at the read grant, returned when the gearbox takes the word
+     - 16 words of 128 bits (4 cells, ``EG_RAM_WORDS``)
+     - taken at the read grant, returned when the gearbox writes the word's last beat
    * - transmit FIFO
      - 32 beats (2 x ``CT_START_BEATS``)
-     - 256 beats; CPU port 512
+     - 512 beats (the largest frame and 16 bytes of growth need 258); CPU port 512
      - the gearbox writes while not full
 
 * **Read credits.** A context takes a credit with every granted read or bubble of a frame
-  that is sent; the gearbox returns it when it takes the word, and the dispatcher returns the
+  that is sent; the gearbox returns it when it writes the word's last beat (the word leaves
+  the FIFO then), and the dispatcher returns the
   credit of a slot that writes no word (the first slot of a d = 1 frame) in the cycle it would
   have written. Words in flight plus
   words in the FIFO never exceed its depth (asserted, ``a_credit_bound``), so the FIFO never
   overflows and the read path needs no back-pressure. The credit round trip (return, request,
-  at most ``all_ports - 1`` cycles of waiting, read, ``BM_RD_LAT``, editor (3), dispatcher)
-  is at most 18 core cycles on Edge-switch, 19 with a read hold in it, one more for a frame
-  the editor delays; four words in it are about 13 bytes per cycle against the 5 bytes per
-  cycle a port drains. ``eg_words(CFG)`` is
-  two cells, at least four words.
+  at most ``all_ports - 1`` cycles of waiting, read, ``BM_RD_LAT``, editor (3), dispatcher,
+  and the word's beats before its last: 7 on Edge-switch, 1 on Lab-min) is at most 25 core
+  cycles on Edge-switch, 26 with a read hold in it, one more for a frame the editor delays;
+  four words in it are about 10 bytes per cycle against the 5 bytes per cycle a port
+  drains. ``eg_words(CFG)`` is two cells, at least four words; where a cell
+  has four or more words (Lab-min) it is ``EG_RAM_WORDS`` = 16 words (four cells), so that
+  the FIFO is a RAM array (``ita_ram_fifo`` on ``ita_ram_1r1w``) of a depth that the RAM
+  wrapper maps into register-file tiles, instead of eight words of flops and their read
+  multiplexer; the larger credit count only adds slack to the round trip.
 * **Descriptor slots.** See :doc:`sch`, "Credits sizing and line rate": a slot returns to
   the scheduler within 13 cycles on Edge-switch, two slots give two frames per 13 cycles,
   and a port takes one 64-byte frame per 12.8 cycles.
@@ -386,10 +410,13 @@ manager delays every grant that would have come in its cycle by one cycle (at mo
    * - final read of a frame to the first read of the port's next frame
      - 1 to 5
      - the plan returns 4 cycles after the frame's first grant; a one-word frame waits for
-       it (4 cycles after its grant); then one cycle per bubble; then load and request
+       it (4 cycles after its grant); then one cycle per bubble; then load and request. A
+       discarded frame has no plan and no bubbles: 1
    * - egress FIFO write to first beat into the transmit FIFO
-     - 2
-     - FIFO read (first-word fall-through) and gearbox register; 1 beat per cycle after
+     - 1
+     - FIFO head (first-word fall-through; on Lab-min the ``ita_ram_fifo`` output buffer,
+       which an empty FIFO's push reaches directly), from which the gearbox selects the
+       beat; 1 beat per cycle after
    * - commit to first beat visible in the port clock
      - 1 core cycle + 3 to 4 port cycles
      - ``ita_async_fifo``; commit after 16 beats (Edge-switch) or at the frame's last beat
@@ -409,9 +436,17 @@ manager delays every grant that would have come in its cycle by one cycle (at mo
    * - final read of a discarded frame to ``o_evt_drop``
      - 1
      - drop event queue (first-word fall-through), then held while busy
-   * - last word of a frame to ``o_evt_tx``
-     - 0
-     - same register stage as the egress FIFO write
+   * - last beat of a frame taken by the MAC to ``o_evt_tx`` (or its drop event queued)
+     - 1 port cycle + 4 to 5 core cycles + the merge's wait
+     - record register, ``ita_async_fifo`` (3 to 4 core cycles to the head), round robin
+       over the ports (at most ``all_ports`` - 1 cycles, and for an abort the drop queue's
+       room), register
+   * - last output word of a traced frame to ``o_trc_edit``
+     - 1 after the editor's stage B
+     - registered beside stage C
+   * - its transmit event to ``o_trc_tx``
+     - 1
+     - registered with ``o_evt_tx``
    * - underrun to ``o_irq_underrun``
      - 1 port cycle + 4 core cycles
      - toggle, two-flop synchronizer, edge detect, register
@@ -445,7 +480,9 @@ Storage
 -------
 
 All FIFOs are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
-``ita_async_fifo``, the others are flop FIFOs (``ita_sync_fifo``).
+``ita_async_fifo``, and so is the transmit record crossing's; the Lab-min core-side egress
+FIFO is ``ita_ram_fifo`` (a ``ita_ram_1r1w`` of 16 words behind a two-entry output buffer);
+the others are flop FIFOs (``ita_sync_fifo``).
 
 .. list-table::
    :header-rows: 1
@@ -457,19 +494,33 @@ All FIFOs are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
      - access
    * - descriptor FIFO
      - port
-     - 2 x 253 bits (``qm_pkt_t``)
-     - 2 x 253
+     - 2 x 171 bits (``ped_desc_t``: the fields of ``qm_pkt_t``, 267 bits, that the unit
+       uses); in a MAC port's context the trap header's fields (ingress port, trap and drop
+       reasons, ingress timestamp) are zero, in the CPU port's the edit's fields (rewrite,
+       headers present, network header offset), so no context stores what its port does
+       not use
+     - 2 x 171 (likewise)
      - 1 write, 1 read per cycle
    * - core-side egress FIFO
      - port
-     - 4 x 521 (word + 9-bit control)
-     - 8 x 137
+     - 4 x 521 (word + 9-bit control), flops
+     - 16 x 137 (RAM array) and a two-entry output buffer
      - 1 write, 1 read per cycle
-   * - trap header FIFO
+   * - trap header FIFO (``hdr_slots()``)
      - CPU port
      - 4 x 128
      - 8 x 128
      - 1 write, 1 read per frame
+   * - transmit record crossing (``ita_async_fifo``)
+     - port
+     - 4 x 15 (``ped_tx_rec_t``)
+     - 4 x 15
+     - 1 write per frame (port clock), 1 read per cycle (core_clk)
+   * - transmit trace table (``trc_seq_depth()`` entries per port)
+     - unit
+     - 9 x 32 x 17 (trace flag, trace id; RAM)
+     - 5 x 128 x 17 (RAM)
+     - 1 write per frame (its first word), 1 read per transmit event
    * - transmit FIFO (dual clock)
      - port
      - 32 x 70 (``ped_beat_t``)
@@ -477,18 +528,19 @@ All FIFOs are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
      - 1 write per core cycle, 1 read per port cycle
    * - drop event queue
      - unit
-     - 4 x 14
-     - 4 x 14
+     - 4 x 20 (reason, bytes)
+     - 4 x 20
      - 1 write, 1 read per cycle
    * - read tag pipeline
      - unit
      - (``BM_RD_LAT`` + 1) x the read tag; stages 2 and up also the plan
      - same
      - shift register
-   * - next-hop rewrite half (``ita_ram_1r1w``)
+   * - next-hop rewrite half (``ita_ped_nh_ram``)
      - unit
-     - 4,096 x 97 and 4,096 x 70
-     - 16 x 97 and 16 x 70
+     - 4,096 x 97 and 4,096 x 70 (one ``ita_ram_1r1w`` each)
+     - 16 x 97 and 16 x 70, each split at the 46-bit register-file tile width: 16 x 92 and
+       16 x 5, 16 x 46 and 16 x 24 (two ``ita_ram_1r1w`` each)
      - 1 read (first word of a routed frame, or table read), 1 write (table write, sweep)
    * - editor state
      - port
@@ -498,8 +550,12 @@ All FIFOs are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
      - read and written in the stage that uses it
 
 The Lab-min transmit FIFOs (35,840 bits each) are above 4,096 bits and map to macro tiles
-through the RAM wrapper, as do the Edge-switch next-hop RAMs; the Lab-min next-hop RAMs
-(1,552 and 1,120 bits) and every other array are below and in flops.
+through the RAM wrapper, as do the Edge-switch next-hop RAMs. The Lab-min egress FIFO RAMs
+(16 x 137, 2,192 bits) have the 16 words at which the synthesis RAM map considers
+register-file tiles, and take them where the map finds the tiles smaller than flops (three
+32 x 46 tiles against 2,192 flops: it does); the Lab-min next-hop RAMs (16 x 97 and 16 x 70)
+have 16 words too but stay in flops by the same rule (their tiles are not small enough), as
+does every array below 16 words.
 
 Editor
 ------
@@ -530,7 +586,8 @@ Which frames are edited
 * A frame of a disabled port (``discard``) is not edited and not written.
 * A frame known bad (see `Function`_: its cell count is not that of its length) is not
   edited: it leaves as stored, by its length, with the abort on its last beat, and takes no
-  bubble slot; its transmit event counts its stored length.
+  bubble slot; it is counted as aborted (``DROP_TX_ABORT_BAD``, with the bytes the MAC
+  took), not in ``o_evt_tx``.
 * Every other frame (unicast, each multicast copy, a mirror copy) is edited by its own
   descriptor's ``rewrite_t`` (``qm_pkt_t.rw``; the resolver fills it for a unicast frame,
   the replicator for each copy from its replication-list entry) and, when ``rw.routed`` = 1,
@@ -775,8 +832,13 @@ read as 0 and are ignored on write.
      - ``evid_untag``
      - with ``evid_en``: the routed frame leaves without an outer tag
 
-The two halves are two RAMs (``ita_ram_1r1w``, 97 and 70 bits wide), read together by the
-editor, written separately. The egress VID is here because the resolver's forwarding half
+The two halves are two RAMs (``ita_ped_nh_ram``, 97 and 70 bits wide), read together by the
+editor, written separately. A table of at most 4,096 bits (Lab-min) is split inside
+``ita_ped_nh_ram`` at a multiple of 46 bits (``NH_LANE_W``, the width of the platform's
+narrowest register-file tile) into two ``ita_ram_1r1w`` with the same address: the lane part
+has the shape that the synthesis RAM map puts into register-file tiles (it does for 16 x 92
+and 16 x 46), the rest stays in flops; in simulation it is one RAM. The egress VID is here
+because the resolver's forwarding half
 carries port and action; a resolver that decides the egress tag itself leaves ``evid_en`` at
 0 and sets ``rw.vlan_op`` / ``rw.vlan_vid`` for the routed frame. An entry's halves are
 written one after the other: a frame between the two writes may see one half old and one
@@ -797,30 +859,128 @@ Dispatcher
 
 ``ita_ped_disp`` registers the word with a write strobe for its port's core-side FIFO
 (broadcast data), the trap header into the CPU port's header FIFO with a CPU frame's first
-word, and ``o_evt_tx`` with a sent frame's last word. Discarded words are not written.
+word, and with a first word the frame's trace flag and trace id (for the transmit trace
+table, `Trace records`_). Discarded words are not written. The dispatcher counts nothing:
+frames are counted at the transmit side.
 
 Egress path
 -----------
 
 ``ita_ped_eport`` per port:
 
-* ``ita_ped_gearbox`` holds one core word and writes one beat per cycle into the transmit
-  FIFO while it is not full; it takes the next word in the cycle of the held word's last
-  beat (no bubble). On the CPU port a frame's first word starts with the two header beats.
+* ``ita_ped_gearbox`` writes one beat per cycle into the transmit FIFO while it is not
+  full, selecting it from the core-side FIFO's head (first-word fall-through, stable until
+  popped; no copy of the word is held), and pops the word with its last beat, so the next
+  word's first beat follows in the next cycle (no bubble). On the CPU port a frame's first
+  word starts with the two header beats, taken from the header FIFO's head, which is popped
+  with the second.
   Beat: first-beat mark, last mark, abort (``bad`` on the last beat), bytes in the beat minus
   one, 64 data bits. Commit: with every beat from the ``CT_START_BEATS``-th beat of the frame
   on and with the last beat (cut-through), or with the last beat only (store-and-forward).
 * ``ita_async_fifo`` in packet mode (commit; rewind unused).
 * ``ita_ped_tx`` in the port clock reads beats into a two-entry output slice and drives the
-  AXI4-Stream signals from it; it holds a frame's first beat while pause is high.
+  AXI4-Stream signals from it; it holds a frame's first beat while pause is high. It forms
+  the frame's transmit record (below).
+
+Transmit records
+----------------
+
+Every frame whose first beat the gearbox writes into the transmit FIFO gets exactly one
+transmit event, in the order of the frames on the port:
+
+* **Record.** ``ita_ped_tx`` counts the bytes the MAC takes (``tkeep``) and, in the port
+  cycle after the handshake of a frame's last beat (``tvalid``, ``tready``, ``tlast``),
+  writes ``ped_tx_rec_t`` (abort mark = ``tuser`` of that beat, bytes) into the port's record
+  crossing, an ``ita_async_fifo`` of four entries into core_clk. Beats carry a mark of
+  whether they entered the output slice with the core domain up; the abort beat of a core
+  reset carries none and makes no record (the core side restarts with its counters). The
+  crossing never overflows: the core side takes one record per cycle within a few cycles,
+  while a frame takes at least six port cycles (asserted, ``a_rec_no_overflow``).
+* **Outstanding and owed.** In core_clk ``ita_ped_eport`` counts the frames outstanding:
+  first beats written into the transmit FIFO whose record has not come back. The port's
+  reset is seen in core_clk through an ``ita_reset_sync``; the transmit FIFO's write side
+  takes its reset from there too, and no beat is written in the two cycles after its
+  release (the FIFO's own synchronizer of the same reset may release one cycle later). While
+  the port's reset is seen, every outstanding frame becomes *owed* (it was cut on the stream,
+  or flushed from the transmit FIFO with the reset), and so does every first beat written
+  during the reset (lost with the FIFO's reset; the transmit side drops the frame's later
+  beats, which have no first beat). A record that comes back when nothing is outstanding
+  belongs to a frame from before a core reset (its last beat waited in the output slice
+  through the reset) and is dropped.
+* **Events.** The port shows one event at a time: an owed frame first (kind reset), else
+  the record at the crossing's head (kind sent, or bad with the abort mark). The merge in
+  ``ita_ped_txev`` takes one port's event per cycle in round robin: a sent frame is ``o_evt_tx``
+  (``idx`` = port, ``bytes`` from the record; registered); a bad one is the drop
+  ``DROP_TX_ABORT_BAD`` with the record's bytes and an owed one ``DROP_TX_ABORT_RESET`` with
+  0 bytes (the frames are counted exactly; the bytes of frames lost to a port reset are not
+  kept), both through a one-entry staging register into the drop event queue, where they
+  wait for its room and for a cycle without a discarded frame's push (``DROP_TX_DISABLED``,
+  which keeps its timing); the merge takes an aborted frame only while the staging register
+  is free. Every input of the merge's round robin is a register (the events, the staging
+  register, the staged trace record below), so the merge does not lengthen the read
+  arbitration's path.
+* **Counters.** The observability unit counts ``o_evt_tx`` as the port's transmitted frames
+  and bytes, and the two aborts in their drop-reason counter slots (:doc:`obs`,
+  :doc:`registers`). A frame never appears in both.
+
+Trace records
+-------------
+
+For a frame whose descriptor has ``trace`` set, with its ``trace_id``:
+
+* ``o_trc_edit`` (``trc_edit_t``, ``last`` = 0), one cycle after the editor's stage B has
+  the frame's last output word: port; ``routed`` (the MAC addresses were rewritten); the
+  VLAN and MPLS operations *applied* (``VOP_NONE`` / ``MOP_NONE`` for an operation that does
+  not apply, and for a frame that is not edited); ``trap_hdr`` = 1 on the CPU port; ``delta``
+  (the length change, two's complement); ``len_out`` (the edited length, without the trap
+  header); ``ttl_out``: the TTL of the rebuilt part's first label where labels are pushed or
+  swapped, else the IP TTL or hop limit written by the decrement, else 0; ``vid_out``: the
+  outer tag's VID on egress (0 without an outer tag), on a MAC port; 0 on the CPU port, whose
+  frames are not edited and whose read context keeps no header presence bits (section
+  "Storage"), so the record does not report the tag a trapped frame keeps. A discarded frame
+  has no editor record.
+* ``o_trc_tx`` (``trc_tx_t``, ``last`` = 1: the frame's trace ends here), one cycle after its
+  transmit event is merged: port, ``len`` = the bytes of the event (0 for a port-reset
+  abort), ``aborted`` and ``cause`` (0 known bad, 1 port-clock reset), ``ts`` = ``i_ts`` in
+  that cycle; or, for a discarded frame, two cycles after its final read's grant (staged,
+  then registered): ``aborted`` = 1, ``cause`` = 2 (transmit disabled), ``len`` = its length.
+  In the cycle the staged record takes the tap the merge takes no event, so the tap carries
+  one record per cycle.
+* **Transmit trace table** (``ita_ped_txev``, an ``ita_ram_1r1w``). Every frame gets a
+  sequence number on its port, counted at the dispatcher's first-word writes; the port's
+  transmit events come in the same order, one per frame, and are counted the same way at the
+  merge. With its first word each frame, traced or not, writes its trace flag and trace id
+  at entry (port, sequence number mod ``trc_seq_depth()``); the merge reads the entry of the
+  event's sequence number in the cycle it takes the event, and the word selects the record's
+  valid flag and id in the next cycle, the cycle of ``o_evt_tx`` (the tap's other fields are
+  registered; its valid flag and id pass one gate level after the table's read word, a flop
+  or a register-file tile's output). Every traced frame
+  therefore gets its transmit trace record: no record is lost. The depth per port is the
+  power of two at or above ``tx_frames()``, the frames of one port that can be between the
+  first-word write and the transmit event, in frames of the shortest length (60 bytes less
+  the editor's largest shrink of 12 on a MAC port; 60 bytes and the 16-byte trap header on
+  the CPU port): the egress FIFO (the oldest frame's first word and whole frames behind it),
+  the transmit FIFO in beats, two in the transmit side (the frame on the stream and the
+  next one's first beat in the output slice), the record crossing's four entries and one
+  record not yet taken. Lab-min: 99 on a MAC port (6 + 86 + 2 + 5), 63 on the CPU port
+  (4 + 52 + 2 + 5): 128 entries per port, 640 x 17 bits for the unit, in register-file
+  tiles. Edge-switch: 17 (4 + 6 + 2 + 5) and 15: 32 per port, 288 x 17 bits. A first-word
+  write that finds ``trc_seq_depth()`` frames of its port without their event is asserted
+  against (``a_tt_room``); a frame's write precedes its event by at least two cycles (the
+  egress FIFO, then its first beat into the transmit FIFO), so the table's read never meets
+  the write of its own entry (``a_tt_no_same``). The table's sizing was chosen over carrying
+  the trace flag and id with the frame, which would widen every word of the egress FIFO,
+  every beat of the transmit FIFO (512 entries per port on Lab-min) and the record crossing
+  by 17 bits.
 
 Resets
 ------
 
 * **Port clock reset** (``i_tx_rst_n[p]``, ``i_ctrl_rst_n``). The transmit FIFO comes out
   empty and the transmit side idle; the core side may still be writing the tail of a frame, so
-  the transmit side drops beats until a frame's first beat. The interrupted frame is lost to
-  the MAC (it was counted in ``o_evt_tx`` at the dispatcher).
+  the transmit side drops beats until a frame's first beat. The interrupted frame and the
+  frames flushed from the transmit FIFO are lost to the MAC and counted as
+  ``DROP_TX_ABORT_RESET`` (see `Transmit records`_).
 * **Core reset** (``i_rst_n``). The core side restarts empty (contexts, FIFOs, credits). The
   transmit side sees the core reset through its own ``ita_reset_sync`` (asynchronous assertion
   as in the transmit FIFO, which empties at the same edge); a frame it is sending is ended with
@@ -842,8 +1002,8 @@ Assertions
 ----------
 
 ``ita_ped``: response aligned with the read tags (``a_rsp_aligned``) and for the same port
-(``a_rsp_port``), dequeue port in range, read pointer inside the buffer, drop queue never
-overflows, drop event held while busy, grant index matches the grant, no read on ``o_rd_req`` in the
+(``a_rsp_port``), dequeue port in range, read pointer inside the buffer, grant index matches
+the grant, no read on ``o_rd_req`` in the
 cycle after a read hold (``a_hold_no_read``), and the premises of the rate rule: per port
 ``a_rd_wait_bound`` (a requesting context is granted within ``all_ports - 1`` cycles without
 a hold) and ``a_hold_gap`` (read holds at least ``BM_HOLD_GAP`` cycles apart, a check of the
@@ -867,13 +1027,114 @@ transmit FIFO depth against the threshold or the largest frame (elaboration).
 ``ita_ped_gearbox``: header present with a CPU frame's first word, no write while full, beat
 index inside the word, no header beats on a MAC port. ``ita_ped_tx``: no underrun, no frame
 start inside a frame (outside a core reset), no frame start while paused, AXI4-Stream beat
-stable while not taken, ``tkeep`` full before the last beat. The common cells add theirs
+stable while not taken, ``tkeep`` full before the last beat. Transmit records:
+``ita_ped_eport`` an event taken only when shown (``a_ev_take_vld``), owed and outstanding
+frames inside their counter (``a_owed_no_wrap``), the record crossing never written while
+full (``a_rec_no_overflow``); ``ita_ped_txev`` at most one event merged per cycle
+(``a_ev_gnt_onehot``) and only from a port that shows one (``a_ev_take_vld``), never a
+discarded frame's and an aborted frame's drop event in one cycle (``a_drop_one_writer``),
+the drop queue written only with room (``a_drop_push_room``), the staging register free
+when the merge takes an aborted frame (``a_ab_free``), the drop event held while busy
+(``a_drop_held``), the dispatcher's write strobe one-hot (``a_wvalid_onehot``), and for the
+transmit trace table fewer than ``trc_seq_depth()`` frames in flight per port at a
+first-word write (``a_tt_room``), no event without a frame written (``a_tt_order``), no
+read of an entry in its write cycle (``a_tt_no_same``); elaboration: the table's depth
+within half the sequence number's range. The common cells add theirs
 (FIFO, credit counter, arbiter, slice).
 
 What was run
 ------------
 
-With the editor (this revision):
+This revision (transmit event merge, drop event queue and transmit trace record moved from
+``ita_ped`` into ``ita_ped_txev``; the two trace slots per port replaced by the transmit
+trace table, `Trace records`_), with its results:
+
+* ``make test TB=ped`` (both configurations): 19 of 20 runs pass; ``ped/lab/reset`` fails as
+  before, with the same two errors (a CPU-port frame without ``o_evt_tx``, 26
+  ``DROP_TX_ABORT_RESET`` events for 25 frames lost: the record crossing's known limitation).
+  Every run's log equals, line for line, the log of the same run on the previous revision
+  (run from a copy of the tree, not a make target of the repository), except the two
+  summary lines of the trace records: each run now prints ``missing 0``, where the previous
+  revision missed 4 to 174 transmit trace records per Lab-min run and 8 to 2,555 per
+  Edge-switch run (``linerate``: 2,332 records then, 4,887 now). The bench still treats a
+  missing record as allowed where two slots could have been full (its rule follows the
+  previous revision); that it is now always required is a request to the bench's owner.
+* ``make test TB=top CFG=lab``, runs ``random_unicast``, ``edits``, ``idle_latency``,
+  ``trace``, ``reset_domains``: the five pass; ``idle_latency`` printed bridged 64 B 35
+  cycles, 1,500 B 19, routed 64 B 36, 1,500 B 20 (target 40), as before.
+* ``make test TB=top CFG=edge``, run ``line_rate``: passes, 20,000 64-byte frames sent and
+  delivered, 0 drops, scoreboard clean; run ``trace``: passes, 1,724 records compared, and in
+  the two phases that overfill the record RAM COMPLETE equals the LAST records the model
+  predicted (139 of 139 in stop mode, 134 of 134 in wrap mode).
+* ``make synth-unit UNIT=ped UNIT_STEP=synth ITA_CFG=lab``: 74,956 cells (61 macros among
+  them), 13,219 flip-flops, 23,801 um2; the previous revision, same target: 76,385 cells (58
+  macros), 13,492 flip-flops, 23,153 um2. The table takes three register-file tiles (640 x
+  17 bits); the unit is still above the 40,000 cells that the unit-by-unit layout aims at.
+* ``make lint``, ``make elab``: clean.
+* Not run: a formal equivalence check of the split against the previous revision (the
+  evidence for "no change of behaviour" is the line-for-line equal bench logs above);
+  the bound ``tx_frames()`` is argued, not proven (``a_tt_room`` checks it in simulation;
+  no run was made that fills a port's transmit FIFO with shortest frames behind a paused
+  MAC).
+
+The previous revision (transmit records, trace taps, Lab-min size), with its results:
+
+* Throughput of the dispatcher testbench's ``linerate`` run (Edge-switch): traced cycle by
+  cycle in a debug build (port 0's transmit side), traffic starts about 2,650 tx_clk cycles
+  after the run's start, because no dequeue is made before ``o_init_done`` (the next-hop
+  sweep of 4,096 cycles) and the bench's table preload; from then on the port carries a
+  beat in every tx_clk cycle (tx cycles 2,700 to 12,300). The run's window opens 600 core
+  cycles after its start, so it holds about 1,725 busy cycles of 4,000: the 43 % it prints.
+  The read contexts, the descriptor credits and the egress credits are not the limit; the
+  RTL is unchanged for it. The window's start is the bench's (a request to its owner).
+* The dispatcher testbench's ``smoke`` run: the failing pairs are all on disabled ports; a
+  discarded frame has no plan and no bubbles (`Read contexts`_), so its next frame's first
+  read comes 1 cycle after its final read, which the bench counts against the bubbles of the
+  edit the frame would have had. The latency table now says so; the RTL is unchanged for it.
+* ``make test TB=ped`` (both configurations) on this revision: its runs fail (listed as known
+  failures): the bench expects ``o_evt_tx`` at a fixed cycle after the final read and a bad
+  frame in ``o_evt_tx``, which this revision changes (`Transmit records`_).
+* A copy of the dispatcher testbench (not in the repository, not a make target) with the
+  linerate window opened after ``o_init_done``, no bubbles for discarded frames, transmit
+  events expected at the MAC's receipt of each frame (within 80 core cycles, in order per
+  port, with the stream bytes), bad frames as ``DROP_TX_ABORT_BAD``, port-reset aborts
+  counted against the frames lost, and the trace taps matched by port and trace id (kind,
+  cause, length; ``len_out``): the ten runs of each configuration pass; linerate on
+  Edge-switch: 4,000 beats in 4,000 tx_clk cycles on every MAC port (3,999 in 3,999 on
+  some). In the reset runs of Lab-min the reset aborts equal the frames lost (22 and 22, 24
+  and 24). The bench's descriptors set ``trace`` in about half of the frames, far more than
+  two traced frames per port in flight: many of them have no transmit trace record (see
+  `Known limitations`_), every record that came matched its frame. Not checked there: the
+  trace records' operations, ``ttl_out``, ``vid_out`` and ``ts``.
+* Lab-min size, ``make BUILD=<dir> JOBS=2 synth-unit UNIT=ped UNIT_STEP=synth ITA_CFG=lab``
+  (the line of ``syn/unit/summary.sh``): before this revision's changes 103,868 cells,
+  19,637 flip-flops, 40 macros, 25,561 um2; after them 76,385 cells, 13,492 flip-flops, 58
+  macros, 23,153 um2. Steps: descriptor record and Lab-min egress FIFOs as RAM arrays 88,597
+  cells (the unit wrapper did not yet drive the trace taps then); with the next-hop tables
+  split at the tile width 78,140; with the gearbox reading the FIFO head and the per-port
+  descriptor fields 76,385. The aim of 40,000 cells is not reached: what is left is mostly
+  per-port state in flops (read contexts' descriptors, the editor's plan, snapshot and
+  previous words, each with its port multiplexer) and the pipeline registers; arrays of five
+  ports are below the 16 words at which the RAM map considers register-file tiles.
+
+* ``make lint`` (Verilator ``-Wall`` and slang on both tops, ``verible-verilog-format
+  --verify``) and ``make elab`` (both configurations): clean.
+* ``make test TB=top CFG=lab``, runs ``random_unicast``, ``edits``, ``routed``,
+  ``idle_latency``, ``reset_domains``, ``counters``: the six pass. ``idle_latency`` printed,
+  last ingress word to the first egress FIFO write: bridged 64 B 35 cycles, 1,500 B 19;
+  routed and edited 64 B 36, 1,500 B 20 (Lab-min; target 40).
+  Run ``trace`` (the tracer's records read back against the model's, the editor and
+  transmit records among them): passes, 462 records compared.
+* ``make test TB=top CFG=edge``, runs ``line_rate``, ``idle_latency``, ``edits``:
+  ``line_rate`` delivered all 20,000 64-byte frames (0 drops, scoreboard clean);
+  ``idle_latency`` printed bridged 64 B 36 cycles, 1,500 B 19, routed and edited 64 B 36,
+  1,500 B 19 (target 40); ``edits`` scoreboard clean. Each of the three prints TEST PASSED
+  and is marked failed all the same by one assertion of the observability unit's capture
+  store RAM (read address out of range) in the first cycle, which is not this unit's;
+  ``line_rate_25g``: all 20,000 frames delivered, 0 drops, scoreboard clean, marked failed
+  by the same assertion.
+
+With the editor (previous revision):
 
 * Lint of the whole design, both tops: ``verilator --lint-only -Wall`` and ``slang``: no
   finding in this unit's files; ``verible-verilog-format --verify`` on them: clean.
@@ -968,9 +1229,13 @@ Earlier revisions (before the read hold; not repeated since, except as stated ab
 Not built yet
 -------------
 
-* The transmit event of a frame cut by a port clock reset (see `Known limitations`_).
-* The egress FIFOs of the dispatcher are flop FIFOs (``ita_sync_fifo``); they are not behind
-  the RAM wrappers.
+* The Edge-switch egress FIFOs (4 words) stay flop FIFOs (``ita_sync_fifo``): below the
+  16 words at which the RAM map considers register-file tiles.
+* Lab-min size: the unit is above the 40,000 cells per unit that the unit-by-unit layout
+  aims at (figures and what is left in `What was run`_).
+* The transmit trace table's depth per port is a power of two (128 on Lab-min for 99 frames
+  in flight): per-port pointers that wrap at ``tx_frames()`` would fit the table into two
+  register-file tiles instead of three.
 
 Known limitations
 -----------------
@@ -985,9 +1250,24 @@ Known limitations
 * Lab-min cannot carry all four ports at line rate (core 80 Gb/s); its transmit FIFOs are
   store-and-forward, which adds a frame's transmission time before the first beat reaches the
   MAC (the measurement point of the idle latency, the egress FIFO write, is before it).
-* A frame interrupted by a port clock reset is counted as transmitted: the transmit event is
-  formed at the dispatcher, before the crossing. Counting it as aborted needs the event formed
-  on the transmit side and a counter or drop code for it (not built).
+* A frame lost to a port-clock reset is counted as ``DROP_TX_ABORT_RESET`` with 0 bytes: the
+  frame count is exact, the bytes of such frames are not kept.
+* A frame whose last beat the MAC took less than the record crossing's delay (a port cycle
+  and 4 to 5 core cycles) before a reset of its port clock is counted as aborted: its record
+  is lost with the crossing's reset.
+* A frame whose last beat waits in the output slice through a whole core reset (the MAC not
+  ready all that time) makes a record after the reset: it is dropped when no frame is
+  outstanding yet, else it stands for the first frame after the reset (the count is right,
+  the bytes are the older frame's; that frame's own record is then dropped).
+* An aborted frame's event waits for room in the drop event queue, which drains only while
+  the merge into ``drop_core`` is not busy; meanwhile the port's later records wait in its
+  record crossing (four entries). A run of known-bad frames on one port while the merge stays
+  busy could fill it (asserted, ``a_rec_no_overflow``); with store-and-forward admission no
+  bad frame reaches the dispatcher.
+* The transmit trace table's depth rests on the frame count of `Trace records`_ (shortest
+  frame, whole FIFOs); it is not proven formally: a port with more frames in flight would
+  overwrite an entry, which ``a_tt_room`` catches in simulation, not in silicon (no counter
+  of the tracer counts such a record).
 * A descriptor longer than the configuration's largest frame would never commit in a
   store-and-forward transmit FIFO and stall its port. BM never issues one (it counts the
   length from the words, and the aggregator truncates at the port maximum); the read context

@@ -1,25 +1,23 @@
 // ita_ped: packet editor and dispatcher.
 //
-// Function: dequeue responses go into per-port read contexts (ita_ped_rdctx); a round robin
-// over the contexts that can read (pointer known, egress FIFO credit held) issues at most one
-// cell read (or a bubble slot, no read) per cycle to BM; the read tag pipeline reads the
-// next hop's rewrite half (TBL_PED_NHOP) for a routed frame's first read and forms the
-// frame's edit plan (its bubble count goes back to the context); the words that come back,
-// BM_RD_LAT cycles later, pass the editor (ita_ped_edit) and the dispatcher (ita_ped_disp) into the port's
-// egress path (ita_ped_eport): core-side FIFO, gearbox, transmit FIFO into tx_clk and the
-// AXI4-Stream master; the CPU port's path ends in ctrl_clk as the trap stream with the trap
-// header in front of each frame. Unicast cells are freed by BM on their last read. Frames for
-// a disabled port are read and discarded and counted as DROP_TX_DISABLED.
-// Latency (idle, cycles): dequeue response to read request 1 (loaded and granted in the
-// response cycle, request register), read request to data BM_RD_LAT, editor 3, dispatcher
-// 1: the first word's write strobe into the egress FIFO is 5 + BM_RD_LAT cycles after the
-// dequeue response (8 with BM_RD_LAT = 3), plus the distance to the second read for a frame
-// whose output is delayed by one word.
-// Handshakes: no ready towards QM (the scheduler's credits bound the descriptors) or BM (one
-// read per cycle at most); BM's i_rd_hold: no read granted in that cycle, none on o_rd_req
-// the next; tready back-pressure on every egress stream; o_evt_drop held while busy.
-// Resets: i_rst_n (core), i_tx_rst_n (per MAC port), i_ctrl_rst_n are the synchronous resets
-// of their domains; any of them may be asserted at any time.
+// Function: per-port read contexts (ita_ped_rdctx) take the dequeue responses; a round robin
+// over the contexts that can read issues at most one cell read (or bubble slot) per cycle to
+// BM; the read tag pipeline reads the next hop's rewrite half (TBL_PED_NHOP) and forms each
+// frame's edit plan; BM's words pass the editor (ita_ped_edit) and the dispatcher
+// (ita_ped_disp) into each port's egress path (ita_ped_eport: FIFO, gearbox, transmit FIFO
+// into the port clock, AXI4-Stream; the CPU port's ends in ctrl_clk with the trap header).
+// Discarded frames (disabled port) are read and counted as DROP_TX_DISABLED. Frames are
+// counted at the transmit side: the event merge (ita_ped_txev) turns each port's transmit
+// records into o_evt_tx or drop events (DROP_TX_ABORT_BAD, DROP_TX_ABORT_RESET) and makes the
+// transmit trace records; trace taps o_trc_edit, o_trc_tx for traced frames.
+// Latency (idle): dequeue response to read request 1, read to data BM_RD_LAT, editor 3,
+// dispatcher 1: first egress FIFO write 5 + BM_RD_LAT after the response (plus the distance
+// to the second read for a frame delayed by one word).
+// Handshakes: no ready towards QM (scheduler credits) or BM (one read per cycle); BM's
+// i_rd_hold: no read granted in its cycle; tready on every egress stream; o_evt_drop held
+// while busy.
+// Resets: i_rst_n (core), i_tx_rst_n (per MAC port), i_ctrl_rst_n, synchronous resets of
+// their domains; any of them may be asserted at any time.
 module ita_ped
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -58,12 +56,17 @@ module ita_ped
     // Table access
     input  ta_req_t                             i_ta_req,
     output ta_rsp_t                             o_ta_rsp,
-    // Events: transmitted frames; DROP_TX_DISABLED drops (held while busy)
+    // Timestamp (core cycles, CTL) for the transmit trace records
+    input  ts_t                                 i_ts,
+    // Events: transmitted frames; DROP_TX_DISABLED and aborted frames (held while busy)
     output cnt_evt_t                            o_evt_tx,
     output cnt_evt_t                            o_evt_drop,
     input  logic                                i_evt_drop_busy,
     // Interrupt event: transmit underrun (never expected)
     output logic                                o_irq_underrun,
+    // Packet-trace taps: editor (trc_edit_t) and transmit (trc_tx_t, last = 1)
+    output trc_tap_t                            o_trc_edit,
+    output trc_tap_t                            o_trc_tx,
     // MAC egress ports (tx_clk per port)
     input  logic         [        NM-1:0]       i_tx_clk,
     input  logic         [        NM-1:0]       i_tx_rst_n,
@@ -287,7 +290,8 @@ module ita_ped
   end
 
   // -----------------------------------------------------------------------------------------
-  // Next-hop rewrite half (TBL_PED_NHOP): two RAMs, read in read tag stage 0 for a routed
+  // Next-hop rewrite half (TBL_PED_NHOP): two RAMs (each split at the register-file tile width
+  // where the table is small, ita_ped_nh_ram), read in read tag stage 0 for a routed
   // frame's first read (data in stage 1, where the edit plan is formed), or by a table read
   // in a cycle without such a read; written by table access and by the reset sweep.
   // -----------------------------------------------------------------------------------------
@@ -359,9 +363,10 @@ module ita_ped
 
   assign o_init_done = !sweeping;
 
-  ita_ram_1r1w #(
-      .W(NH_MAC_W),
-      .D(NH)
+  ita_ped_nh_ram #(
+      .W     (NH_MAC_W),
+      .D     (NH),
+      .LANE_W(NH_LANE_W)
   ) u_nh_mac (
       .i_clk  (i_clk),
       .i_re   (nh_re),
@@ -372,9 +377,10 @@ module ita_ped
       .i_wdata(nh_mac_wdata)
   );
 
-  ita_ram_1r1w #(
-      .W(NH_LBL_W),
-      .D(NH)
+  ita_ped_nh_ram #(
+      .W     (NH_LBL_W),
+      .D     (NH),
+      .LANE_W(NH_LANE_W)
   ) u_nh_lbl (
       .i_clk  (i_clk),
       .i_re   (nh_re),
@@ -409,38 +415,11 @@ module ita_ped
     end
   end
 
-  // -----------------------------------------------------------------------------------------
-  // DROP_TX_DISABLED events: queued at the final read of a discarded frame (a discarded frame
-  // takes its final read only with room here), emitted while the merge is not busy
-  // -----------------------------------------------------------------------------------------
+  // Final read of a discarded frame: its DROP_TX_DISABLED event (and trace record) go to the
+  // transmit event merge's drop event queue.
   logic drop_push;
-  logic drop_vld;
-  len_t drop_len;
-  logic [$clog2(DROP_EVT_SLOTS):0] drop_count;
 
   assign drop_push = gnt_vld && sel_tag.w.discard && sel_tag.w.eop && !sel_tag.w.bubble;
-
-  ita_sync_fifo #(
-      .W($bits(len_t)),
-      .D(DROP_EVT_SLOTS)
-  ) u_drop_fifo (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_wvalid(drop_push),
-      .o_wready(drop_room),
-      .i_wdata (sel_tag.w.pkt.len),
-      .o_rvalid(drop_vld),
-      .i_rready(drop_vld && !i_evt_drop_busy),
-      .o_rdata (drop_len),
-      .o_count (drop_count)
-  );
-
-  always_comb begin
-    o_evt_drop       = '0;
-    o_evt_drop.vld   = drop_vld;
-    o_evt_drop.idx   = 8'(DROP_TX_DISABLED);
-    o_evt_drop.bytes = drop_len;
-  end
 
   // -----------------------------------------------------------------------------------------
   // Editor and dispatcher
@@ -454,6 +433,8 @@ module ita_ped
   logic        [TRAP_HDR_W-1:0] hdr;
 
   logic        [        NP-1:0] slot_ret;
+  logic                         eg_wtrc;
+  trace_id_t                    eg_wtid;
 
   ita_ped_edit #(
       .CFG(CFG)
@@ -466,7 +447,8 @@ module ita_ped
       .i_router_mac(i_router_mac),
       .o_w         (ed_w),
       .o_data      (ed_data),
-      .o_slot_ret  (slot_ret)
+      .o_slot_ret  (slot_ret),
+      .o_trc       (o_trc_edit)
   );
 
   ita_ped_disp #(
@@ -481,14 +463,19 @@ module ita_ped
       .o_wdata  (eg_wdata),
       .o_hdr_vld(hdr_vld),
       .o_hdr    (hdr),
-      .o_evt_tx (o_evt_tx)
+      .o_wtrc   (eg_wtrc),
+      .o_wtid   (eg_wtid)
   );
 
   // -----------------------------------------------------------------------------------------
   // Egress paths
   // -----------------------------------------------------------------------------------------
-  logic [NP-1:0] rd_take;
-  logic [NP-1:0] underrun;
+  logic     [NP-1:0] rd_take;
+  logic     [NP-1:0] underrun;
+  logic     [NP-1:0] ev_vld;
+  ped_txe_e [NP-1:0] ev_kind;
+  len_t     [NP-1:0] ev_bytes;
+  logic     [NP-1:0] ev_take;
 
   for (genvar p = 0; p < NP; p++) begin : g_eport
     assign rd_take[p] = gnt[p] && !req_tag[p].w.discard;
@@ -509,6 +496,10 @@ module ita_ped
           .i_wdata   (eg_wdata),
           .i_hdr_vld (1'b0),
           .i_hdr     ('0),
+          .o_ev_vld  (ev_vld[p]),
+          .o_ev_kind (ev_kind[p]),
+          .o_ev_bytes(ev_bytes[p]),
+          .i_ev_take (ev_take[p]),
           .o_pause   (o_pause[p]),
           .o_underrun(underrun[p]),
           .i_tx_clk  (i_tx_clk[p]),
@@ -537,6 +528,10 @@ module ita_ped
           .i_wdata   (eg_wdata),
           .i_hdr_vld (hdr_vld),
           .i_hdr     (hdr),
+          .o_ev_vld  (ev_vld[p]),
+          .o_ev_kind (ev_kind[p]),
+          .o_ev_bytes(ev_bytes[p]),
+          .i_ev_take (ev_take[p]),
           .o_pause   (o_pause[p]),
           .o_underrun(underrun[p]),
           .i_tx_clk  (i_ctrl_clk),
@@ -551,6 +546,36 @@ module ita_ped
       );
     end
   end
+
+  // -----------------------------------------------------------------------------------------
+  // Transmit event merge, drop event queue, transmit trace records (ita_ped_txev)
+  // -----------------------------------------------------------------------------------------
+  ita_ped_txev #(
+      .CFG      (CFG),
+      .BM_RD_LAT(BM_RD_LAT)
+  ) u_txev (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wvalid       (eg_wvalid),
+      .i_wsop         (eg_wctl.sop),
+      .i_wtrc         (eg_wtrc),
+      .i_wtid         (eg_wtid),
+      .i_ev_vld       (ev_vld),
+      .i_ev_kind      (ev_kind),
+      .i_ev_bytes     (ev_bytes),
+      .o_ev_take      (ev_take),
+      .i_disc_vld     (drop_push),
+      .i_disc_port    (sel_tag.w.port),
+      .i_disc_len     (sel_tag.w.pkt.len),
+      .i_disc_trc     (sel_tag.w.pkt.trace),
+      .i_disc_tid     (sel_tag.w.pkt.trace_id),
+      .o_drop_room    (drop_room),
+      .i_ts           (i_ts),
+      .o_evt_tx       (o_evt_tx),
+      .o_evt_drop     (o_evt_drop),
+      .i_evt_drop_busy(i_evt_drop_busy),
+      .o_trc_tx       (o_trc_tx)
+  );
 
   // -----------------------------------------------------------------------------------------
   // Credits to the scheduler, interrupt event
@@ -630,7 +655,7 @@ module ita_ped
 
   logic unused_in;
   assign unused_in = ^{i_ta_req.clr, i_ta_req.index, i_ta_req.wdata, i_deq_rsp.queue,
-                       i_rd_rsp.last, drop_count};
+                       i_rd_rsp.last};
 
   // -----------------------------------------------------------------------------------------
   // Assertions
@@ -655,17 +680,6 @@ module ita_ped
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req.vld |-> (int'(o_rd_req.cell_ptr) < CFG.NCELLS))
   else $error("ita_ped: cell read outside the buffer");
-
-  a_drop_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_push |-> drop_room)
-  else $error("ita_ped: drop event queue overflow");
-
-  a_drop_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_evt_drop.vld && i_evt_drop_busy |=> o_evt_drop.vld && $stable(
-      o_evt_drop
-  ))
-  else $error("ita_ped: drop event changed while the merge was busy");
 
   a_gnt_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_vld |-> gnt[gnt_idx])

@@ -2,11 +2,11 @@
 //
 // Function: writes each word of a frame that is sent into its port's core-side egress FIFO
 // (one word per cycle, broadcast data with a per-port write strobe), with the frame's trap
-// header into the CPU port's header FIFO along with the first word, and reports each sent
-// frame with its last word on o_evt_tx (idx = port, bytes = bytes on the egress stream: the
-// frame length, plus the 16-byte trap header on the CPU port). Words of discarded frames
-// (disabled port) are not written; their drop event left at the read.
-// Latency: 1 cycle (registered write strobes and event).
+// header into the CPU port's header FIFO along with the first word, and a first word's trace
+// flag and trace id beside it (the egress path keeps a traced frame's id until its transmit
+// record). Words of discarded frames (disabled port) are not written; their drop event left at
+// the read. Frames are counted at the transmit side (ita_ped_eport), not here.
+// Latency: 1 cycle (registered write strobes).
 // Handshakes: none: the read context took an egress FIFO credit for every word it read.
 module ita_ped_disp
   import ita_cfg_pkg::*;
@@ -28,8 +28,9 @@ module ita_ped_disp
     // Trap header with the first word of a CPU-port frame
     output logic                         o_hdr_vld,
     output logic        [TRAP_HDR_W-1:0] o_hdr,
-    // Transmitted frame event
-    output cnt_evt_t                     o_evt_tx
+    // Trace flag and id of the frame, with its first word
+    output logic                         o_wtrc,
+    output trace_id_t                    o_wtid
 );
 
   localparam port_t CPU = port_t'(cpu_port(CFG));
@@ -40,29 +41,20 @@ module ita_ped_disp
   logic        [CFG.CORE_W-1:0] wdata_r;
   logic                         hdr_vld_r;
   logic        [TRAP_HDR_W-1:0] hdr_r;
-  cnt_evt_t                     evt_r;
-  cnt_evt_t                     evt_nxt;
+  logic                         wtrc_r;
+  trace_id_t                    wtid_r;
 
   assign send = i_w.vld && !i_w.discard;
-
-  always_comb begin
-    evt_nxt       = '0;
-    evt_nxt.vld   = send && i_w.eop;
-    evt_nxt.idx   = 8'(i_w.port);
-    evt_nxt.bytes = (i_w.port == CPU) ? (i_w.olen + len_t'(TRAP_HDR_B)) : i_w.olen;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wvalid_r  <= '0;
       hdr_vld_r <= 1'b0;
-      evt_r     <= '0;
     end else begin
       for (int unsigned p = 0; p < NP; p++) begin
         wvalid_r[p] <= send && (i_w.port == port_t'(p));
       end
       hdr_vld_r <= send && i_w.sop && (i_w.port == CPU);
-      evt_r     <= evt_nxt;
     end
   end
 
@@ -73,6 +65,8 @@ module ita_ped_disp
       wctl_r.bad    <= i_w.bad;
       wctl_r.last_b <= i_w.last_b;
       wdata_r       <= i_data;
+      wtrc_r        <= i_w.pkt.trace;
+      wtid_r        <= i_w.pkt.trace_id;
     end
   end
 
@@ -87,11 +81,12 @@ module ita_ped_disp
   assign o_wdata   = wdata_r;
   assign o_hdr_vld = hdr_vld_r;
   assign o_hdr     = hdr_r;
-  assign o_evt_tx  = evt_r;
+  assign o_wtrc    = wtrc_r;
+  assign o_wtid    = wtid_r;
 
   // Slot marks of the read path end at the editor.
   logic unused_w;
-  assign unused_w = ^{i_w.bubble, i_w.bub_last};
+  assign unused_w = ^{i_w.bubble, i_w.bub_last, i_w.olen};
 
   a_wvalid_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wvalid))

@@ -9,6 +9,8 @@
 // bubble; slot s emits output word s - dly. All state between two words of a frame is per
 // port, and each piece of it is read and written in the one stage that uses it, so the words
 // of one port pass it in order whatever lies between them.
+// Trace: o_trc carries a traced frame's record (trc_edit_t) one cycle after stage B has its
+// last output word.
 // Latency: 3 cycles (A: plan, slot count, snapshot; B: IP edits, first rotator stages,
 // rebuilt header; C: last rotator stages, merge, overlay; output registered).
 // Handshakes: none: one slot in per cycle, at most one word out per cycle. o_slot_ret[p]
@@ -32,7 +34,9 @@ module ita_ped_edit
     // Word to the dispatcher (o_w.vld: a word is written), credit of a slot without a word
     output ped_word_t                  o_w,
     output logic      [CFG.CORE_W-1:0] o_data,
-    output logic      [        NP-1:0] o_slot_ret
+    output logic      [        NP-1:0] o_slot_ret,
+    // Trace record of a traced frame, with its last output word (trc_edit_t in o_trc.data)
+    output trc_tap_t                   o_trc
 );
 
   localparam int unsigned CB = core_bytes(CFG);
@@ -215,6 +219,25 @@ module ita_ped_edit
     end
   end
 
+  // The TTL or hop limit written into the tail, per port, for the trace record.
+  logic [7:0] ttl_new;
+  logic [7:0] ttl_out_r[NP];
+
+  always_comb begin
+    ttl_new = '0;
+    for (int unsigned b = 0; b < CB; b++) begin
+      if (ttl_oh[b]) begin
+        ttl_new = ip_data[8*b+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_vld_r && a_ttl_hit_r) begin
+      ttl_out_r[pi_b] <= ttl_new;
+    end
+  end
+
   assign rot_a = rot_stages(ip_data, pl.rot, 0, RB_A);
 
   // Output word index of the slot and its part of the rebuilt header.
@@ -233,6 +256,66 @@ module ita_ped_edit
         end
       end
     end
+  end
+
+  // Trace record, formed with the frame's last output word: the operations applied, the length
+  // change, the edited length, the TTL written (the rebuilt part's first label where labels
+  // are pushed or swapped, else the IP TTL or hop limit, else 0) and the outer VID on egress.
+  trc_edit_t       trc_rec;
+  logic      [7:0] lbl_ttl;
+  vid_t            vid_out;
+  logic            trc_vld_r;
+  trc_tap_t        trc_r;
+
+  always_comb begin
+    lbl_ttl = '0;
+    for (int unsigned t = 0; t <= 4; t++) begin
+      if (pl.nt_out == 3'(t)) begin
+        lbl_ttl = hdr[8*(ETH_MAC_B+2+TAG_B*t+3)+:8];
+      end
+    end
+    if (pl.edit) begin
+      vid_out = (pl.nt_out != '0) ? {hdr[8*14+:4], hdr[8*15+:8]} : '0;
+    end else begin
+      vid_out = (pl.nt_in != '0) ? {snap_r[pi_b][8*14+:4], snap_r[pi_b][8*15+:8]} : '0;
+    end
+    trc_rec          = '0;
+    trc_rec.port     = a_w_r.port;
+    trc_rec.routed   = pl.edit && pl.routed;
+    trc_rec.vlan_op  = pl.op0_app;
+    trc_rec.vlan1_op = pl.op1_app;
+    trc_rec.mpls_op  = pl.mop_app;
+    trc_rec.trap_hdr = (a_w_r.port == port_t'(cpu_port(CFG)));
+    trc_rec.delta    = 6'(pl.olen - a_w_r.pkt.len);
+    trc_rec.len_out  = pl.olen;
+    if (pl.edit && pl.n_lbl != '0) begin
+      trc_rec.ttl_out = lbl_ttl;
+    end else if (pl.edit && pl.ip_dec) begin
+      trc_rec.ttl_out = a_ttl_hit_r ? ttl_new : ttl_out_r[pi_b];
+    end
+    trc_rec.vid_out = vid_out;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trc_vld_r <= 1'b0;
+    end else begin
+      trc_vld_r <= wr && olast && a_w_r.pkt.trace;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr && olast && a_w_r.pkt.trace) begin
+      trc_r.vld  <= 1'b1;
+      trc_r.id   <= a_w_r.pkt.trace_id;
+      trc_r.last <= 1'b0;
+      trc_r.data <= TRC_DATA_W'(trc_rec);
+    end
+  end
+
+  always_comb begin
+    o_trc     = trc_r;
+    o_trc.vld = trc_vld_r;
   end
 
   logic                 b_vld_r;
@@ -277,7 +360,10 @@ module ita_ped_edit
   // -----------------------------------------------------------------------------------------
   // Stage C: last rotator stages, merge with the previous rotated words, header overlay
   // -----------------------------------------------------------------------------------------
-  word_t prev_r[NP];
+  // The previous words of every port are flops (packed arrays, written one port per cycle and
+  // read in the same cycle): on the Edge-switch 9 x 512 bits, past the size up to which the
+  // synthesis flow takes an inferred memory unmapped, and too shallow for a RAM macro.
+  word_t [NP-1:0] prev_r;
   logic [PIW-1:0] pi_c;  // port of the slot in stage C
   word_t prev2;
   word_t cur;
@@ -290,7 +376,7 @@ module ita_ped_edit
   assign cur  = rot_stages(b_data_r, b_rot_r, RB_A, RB);
 
   if (PREV2) begin : g_prev2
-    word_t prev2_r[NP];
+    word_t [NP-1:0] prev2_r;
 
     always_ff @(posedge i_clk) begin
       if (b_vld_r) begin

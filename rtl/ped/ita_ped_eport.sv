@@ -1,18 +1,20 @@
 // ita_ped_eport: egress path of one port after the dispatcher.
 //
-// Function: the core-side egress FIFO (eg_words() core words; its free entries are the read
-// credits of the port's read context), the trap header FIFO (CPU port), the gearbox to 64-bit
-// beats, the transmit FIFO (ita_async_fifo in packet mode) into the port clock and the
-// AXI4-Stream master. Pause: i_tx_pause (tx_clk level) holds a new frame's first beat on the
-// transmit side (no crossing), and crosses into core_clk for the scheduler through the one
-// two-flop synchronizer of the port (MAC ports; the CPU port has no pause). The transmit
-// side's underrun toggle crosses into core_clk as a one-cycle pulse.
-// Latency: dispatcher write in cycle t, first beat into the transmit FIFO in t+2 (FIFO
-// read t+1, gearbox register), visible to the port clock 3 to 4 of its cycles after the
+// Function: the core-side egress FIFO (eg_words() words, the read credits), the trap header
+// FIFO (CPU port), the gearbox to 64-bit beats, the transmit FIFO (ita_async_fifo, packet
+// mode) into the port clock and the AXI4-Stream master. Pause: i_tx_pause holds a new frame's
+// first beat on the transmit side and crosses into core_clk for the scheduler (MAC ports).
+// The transmit side's underrun toggle crosses into core_clk as a one-cycle pulse.
+// Transmit events: each frame whose first beat enters the transmit FIFO gets exactly one
+// event (o_ev_*, taken with i_ev_take): sent or sent with the abort, from its transmit record
+// (crossing back from the port clock in an ita_async_fifo), or lost to a port-clock reset
+// (every frame outstanding when the reset is seen in core_clk, and every one whose first beat
+// is written during it), in the order of the frames' first-word writes.
+// Latency: dispatcher write in cycle t, first beat into the transmit FIFO in t+1 (beats are
+// selected from the FIFO head), visible to the port clock 3 to 4 of its cycles after the
 // commit; o_pause 2 to 3 core cycles after i_tx_pause.
-// Credits: i_rd_take (a read or bubble for this port granted) takes one, the gearbox taking
-// a word returns one and so does the editor for a slot that writes no word (i_slot_ret), so
-// the core-side FIFO never overflows (asserted).
+// Credits: i_rd_take takes one, the gearbox's pop (a word's last beat) and the editor's
+// i_slot_ret (a slot without a word) return one, so the FIFO never overflows (asserted).
 module ita_ped_eport
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -34,6 +36,11 @@ module ita_ped_eport
     input  logic        [CFG.CORE_W-1:0] i_wdata,
     input  logic                         i_hdr_vld,   // CPU port: the frame's trap header
     input  logic        [TRAP_HDR_W-1:0] i_hdr,
+    // Transmit event of the port's oldest frame without one, to the event merge
+    output logic                         o_ev_vld,
+    output ped_txe_e                     o_ev_kind,
+    output len_t                         o_ev_bytes,
+    input  logic                         i_ev_take,
     // To the scheduler and the interrupt (core_clk)
     output logic                         o_pause,
     output logic                         o_underrun,
@@ -65,20 +72,42 @@ module ita_ped_eport
   logic        [ $clog2(EGW):0] eg_count;
   logic        [ $clog2(EGW):0] cred_count;
 
-  ita_sync_fifo #(
-      .W(EG_ENTRY_W),
-      .D(EGW)
-  ) u_eg_fifo (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_wvalid(i_wvalid),
-      .o_wready(eg_wready),
-      .i_wdata ({i_wctl, i_wdata}),
-      .o_rvalid(eg_rvalid),
-      .i_rready(eg_pop),
-      .o_rdata ({eg_ctl, eg_data}),
-      .o_count (eg_count)
-  );
+  // A RAM array where the egress FIFO has EG_RAM_WORDS words (Lab-min), flops otherwise.
+  if (EGW >= EG_RAM_WORDS) begin : g_eg_ram
+    logic unused_init;
+
+    ita_ram_fifo #(
+        .W(EG_ENTRY_W),
+        .D(EGW)
+    ) u_eg_fifo (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_push     (i_wvalid),
+        .i_push_data({i_wctl, i_wdata}),
+        .o_head_vld (eg_rvalid),
+        .o_head     ({eg_ctl, eg_data}),
+        .i_pop      (eg_pop),
+        .o_count    (eg_count),
+        .o_init_done(unused_init)
+    );
+
+    assign eg_wready = (32'(eg_count) < EGW) || eg_pop;
+  end else begin : g_eg_flops
+    ita_sync_fifo #(
+        .W(EG_ENTRY_W),
+        .D(EGW)
+    ) u_eg_fifo (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_wvalid(i_wvalid),
+        .o_wready(eg_wready),
+        .i_wdata ({i_wctl, i_wdata}),
+        .o_rvalid(eg_rvalid),
+        .i_rready(eg_pop),
+        .o_rdata ({eg_ctl, eg_data}),
+        .o_count (eg_count)
+    );
+  end
 
   // Credit counter with two returns per cycle (gearbox, editor) and one take.
   logic [$clog2(EGW):0] cred_r;
@@ -107,13 +136,14 @@ module ita_ped_eport
   logic [TRAP_HDR_W-1:0] hdr;
 
   if (IS_CPU) begin : g_hdr
-    logic                 hdr_wready;
-    logic [$clog2(EGW):0] hdr_count;
-    logic                 unused_hdr_count;
+    localparam int unsigned HD = hdr_slots(CFG);
+    logic                hdr_wready;
+    logic [$clog2(HD):0] hdr_count;
+    logic                unused_hdr_count;
 
     ita_sync_fifo #(
         .W(TRAP_HDR_W),
-        .D(EGW)
+        .D(HD)
     ) u_hdr_fifo (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
@@ -128,8 +158,8 @@ module ita_ped_eport
 
     assign unused_hdr_count = ^hdr_count;
 
-    // Each frame has at least one word in the egress FIFO or the gearbox until its header
-    // is taken, so the header FIFO (as deep as the egress FIFO) never overflows.
+    // Each frame has at least one word (four on Lab-min) in the egress FIFO or the gearbox
+    // until its header is taken, so the header FIFO (hdr_slots()) never overflows.
     a_hdr_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hdr_vld |-> hdr_wready)
     else $error("ita_ped_eport: trap header FIFO overflow");
@@ -152,6 +182,8 @@ module ita_ped_eport
   ped_beat_t         tf_rbeat;
   logic              tf_rready;
   logic      [TAW:0] tf_rlevel;
+  logic              tf_hold;  // no transmit FIFO write for two cycles after a port reset
+  logic              port_up;  // the port clock's domain is out of reset, seen in core_clk
 
   ita_ped_gearbox #(
       .CFG   (CFG),
@@ -170,7 +202,7 @@ module ita_ped_eport
       .o_wvalid (tf_wvalid),
       .o_wbeat  (tf_wbeat),
       .o_commit (tf_commit),
-      .i_wfull  (tf_wfull)
+      .i_wfull  (tf_wfull || tf_hold)
   );
 
   ita_async_fifo #(
@@ -179,8 +211,8 @@ module ita_ped_eport
       .PKT(1'b1)
   ) u_tx_fifo (
       .i_wclk   (i_clk),
-      .i_wrst_n (i_rst_n),
-      .i_wvalid (tf_wvalid),
+      .i_wrst_n (i_rst_n && port_up),
+      .i_wvalid (tf_wvalid && !tf_hold),
       .i_wdata  (tf_wbeat),
       .o_wfull  (tf_wfull),
       .o_wfree  (tf_wfree),
@@ -197,9 +229,12 @@ module ita_ped_eport
   // -----------------------------------------------------------------------------------------
   // Transmit side (port clock)
   // -----------------------------------------------------------------------------------------
-  logic underrun_tgl;
-  logic underrun_tgl_core;
-  logic underrun_tgl_q;
+  logic        rec_wvld;
+  logic        rec_wfull;
+  ped_tx_rec_t rec_wdata;
+  logic        underrun_tgl;
+  logic        underrun_tgl_core;
+  logic        underrun_tgl_q;
 
   ita_ped_tx u_tx (
       .i_clk         (i_tx_clk),
@@ -215,6 +250,8 @@ module ita_ped_eport
       .o_tkeep       (o_tkeep),
       .o_tlast       (o_tlast),
       .o_tuser       (o_tuser),
+      .o_rec_vld     (rec_wvld),
+      .o_rec         (rec_wdata),
       .o_underrun_tgl(underrun_tgl)
   );
 
@@ -252,8 +289,122 @@ module ita_ped_eport
     );
   end
 
+  // -----------------------------------------------------------------------------------------
+  // Transmit records and events
+  // -----------------------------------------------------------------------------------------
+  // The port's reset as core_clk sees it. The transmit FIFO's write side takes its reset from
+  // here too (the FIFO's own synchronizer of the same reset may release one cycle later, so
+  // no beat is written in the two cycles after the release: tf_hold): a first beat written
+  // while port_up is high reaches the transmit FIFO, one written while it is low is lost.
+  logic       port_up_q;
+  logic [1:0] hold_r;
+
+  ita_reset_sync u_port_rst (
+      .i_clk  (i_clk),
+      .i_rst_n(i_tx_rst_n),
+      .o_rst_n(port_up)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_up_q <= 1'b0;
+      hold_r    <= '0;
+    end else begin
+      port_up_q <= port_up;
+      if (port_up && !port_up_q) begin
+        hold_r <= 2'd2;
+      end else if (hold_r != '0) begin
+        hold_r <= hold_r - 2'd1;
+      end
+    end
+  end
+
+  assign tf_hold = (port_up && !port_up_q) || (hold_r != '0);
+
+  // Record crossing from the port clock: one record per frame that left.
+  logic                      rec_rvld;
+  ped_tx_rec_t               rec_rdata;
+  logic                      rec_pop;
+  logic        [TX_REC_AW:0] rec_wfree;
+  logic        [TX_REC_AW:0] rec_rlevel;
+
+  ita_async_fifo #(
+      .W  ($bits(ped_tx_rec_t)),
+      .AW (TX_REC_AW),
+      .PKT(1'b0)
+  ) u_rec_fifo (
+      .i_wclk   (i_tx_clk),
+      .i_wrst_n (i_tx_rst_n),
+      .i_wvalid (rec_wvld),
+      .i_wdata  (rec_wdata),
+      .o_wfull  (rec_wfull),
+      .o_wfree  (rec_wfree),
+      .i_wcommit(1'b0),
+      .i_wrewind(1'b0),
+      .i_rclk   (i_clk),
+      .i_rrst_n (i_rst_n),
+      .o_rvalid (rec_rvld),
+      .o_rdata  (rec_rdata),
+      .i_rready (rec_pop),
+      .o_rlevel (rec_rlevel)
+  );
+
+  // Frames outstanding (first beat written with the port up, no event yet) and frames owed as
+  // lost to a port reset. When the port's reset is seen, the outstanding ones become owed
+  // (cut, or flushed from the transmit FIFO), and so does every first beat written during it.
+  // A record that finds nothing outstanding belongs to a frame from before a core reset (its
+  // last beat waited in the output slice through the reset): it is dropped.
+  localparam int unsigned OW = TX_SEQ_W;
+
+  logic          sop_w;  // a frame's first beat is written into the transmit FIFO
+  logic [OW-1:0] out_r;
+  logic [OW-1:0] owed_r;
+  logic          take_rst;
+  logic          take_rec;
+  logic          rec_stale;
+
+  assign sop_w     = tf_wvalid && !tf_hold && !tf_wfull && tf_wbeat.sop;
+  assign rec_stale = port_up && rec_rvld && (out_r == '0);
+  assign take_rst  = i_ev_take && (owed_r != '0);
+  assign take_rec  = i_ev_take && (owed_r == '0);
+  assign rec_pop   = take_rec || rec_stale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r  <= '0;
+      owed_r <= '0;
+    end else if (!port_up) begin
+      out_r  <= '0;
+      owed_r <= owed_r + out_r + OW'(sop_w) - OW'(take_rst);
+    end else begin
+      out_r  <= out_r + OW'(sop_w) - OW'(take_rec);
+      owed_r <= owed_r - OW'(take_rst);
+    end
+  end
+
+  always_comb begin
+    o_ev_vld   = (owed_r != '0) || (port_up && rec_rvld && (out_r != '0));
+    o_ev_kind  = (owed_r != '0) ? TXE_RESET : (rec_rdata.bad ? TXE_BAD : TXE_SENT);
+    o_ev_bytes = (owed_r != '0) ? '0 : rec_rdata.bytes;
+  end
+
+  a_ev_take_vld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ev_take |-> o_ev_vld)
+  else $error("ita_ped_eport: transmit event taken with none shown");
+
+  a_owed_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(owed_r) + 32'(out_r) + 1) < (1 << OW))
+  else $error("ita_ped_eport: frames owed a transmit event beyond the counter");
+
+  // The core side takes a record within a few cycles of its arrival (the merge serves each
+  // port within all_ports cycles), far sooner than frames of six or more beats end.
+  a_rec_no_overflow :
+  assert property (@(posedge i_tx_clk) disable iff (!i_tx_rst_n) rec_wvld |-> !rec_wfull)
+  else $error("ita_ped_eport: transmit record crossing overflow");
+
   logic unused_levels;
-  assign unused_levels = ^{eg_count, cred_count, tf_wfree, tf_rlevel};
+  assign unused_levels = ^{eg_count, cred_count, tf_wfree, tf_rlevel, rec_wfree, rec_rlevel};
 
   // -----------------------------------------------------------------------------------------
   // Assertions

@@ -6,9 +6,11 @@
 // dispatcher fills with the frame's first word. Beats of a frame become visible to the
 // transmit side at i_commit: with every beat once CT_START_BEATS beats of the frame are
 // written (cut-through), otherwise with the frame's last beat (store-and-forward).
-// Latency: a word readable in the core-side FIFO in cycle t gives its first beat in t+1.
-// Handshakes: core-side FIFO and header FIFO are first-word-fall-through (o_pop takes the
-// head); the transmit FIFO write is held while i_wfull. o_pop is the read credit return.
+// Latency: a word at the core-side FIFO's head in cycle t gives its first beat in t (the
+// beat is selected from the head; no copy of the word is held).
+// Handshakes: core-side FIFO and header FIFO are first-word-fall-through and stable until
+// popped; o_pop takes the head with its last beat, o_hdr_pop the header with its second beat;
+// the transmit FIFO write is held while i_wfull. o_pop is the read credit return.
 module ita_ped_gearbox
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -44,104 +46,76 @@ module ita_ped_gearbox
     $error("ita_ped_gearbox: core width must be a multiple of 64 bits");
   end
 
-  logic                         have_r;  // a word is held
-  ped_eg_ctl_t                  ctl_r;
-  logic        [CFG.CORE_W-1:0] data_r;
-  logic        [       BIW-1:0] beat_r;  // next beat of the word
-  logic        [           1:0] hdr_left_r;  // header beats still to send before the word
-  logic        [TRAP_HDR_W-1:0] hdr_r;
-  logic                         first_r;  // next beat is the frame's first
-  logic        [     CNT_W-1:0] cnt_r;  // beats of the frame written, saturating
+  logic [  BIW-1:0] beat_r;  // next beat of the head word
+  logic [      1:0] hbeat_r;  // header beats written for the head word (CPU port)
+  logic [CNT_W-1:0] cnt_r;  // beats of the frame written, saturating
+  logic [CNT_W-1:0] cnt_cur;  // ... before this cycle's beat (0 for a frame's first)
 
-  logic                         in_hdr;  // this beat is a header beat
-  logic        [       BIW-1:0] last_beat;  // index of the word's last beat
-  logic                         word_end;  // this beat ends the held word
-  logic                         wr;
-  logic                         take;  // the held word is done (or none held): take the next
-  logic                         load;
+  logic             in_hdr;  // this beat is a header beat
+  logic             first;  // this beat is the frame's first
+  logic [  BIW-1:0] last_beat;  // index of the head word's last beat
+  logic             word_end;  // this beat ends the head word
+  logic             wr;
 
-  assign in_hdr    = IS_CPU && (hdr_left_r != 2'd0);
-  assign last_beat = ctl_r.eop ? BIW'(ctl_r.last_b >> 3) : BIW'(LANES - 1);
+  // The beats are taken from the egress FIFO's head (first-word fall-through, stable until
+  // popped): no copy of the word is held here. A CPU-port frame's first word is preceded by
+  // the two beats of the header FIFO's head.
+  assign in_hdr    = IS_CPU && i_ctl.sop && (hbeat_r != 2'd2);
+  assign first     = i_ctl.sop && (beat_r == '0) && (hbeat_r == 2'd0);
+  assign last_beat = i_ctl.eop ? BIW'(i_ctl.last_b >> 3) : BIW'(LANES - 1);
   assign word_end  = !in_hdr && (beat_r == last_beat);
-  assign wr        = have_r && !i_wfull;
-  assign take      = !have_r || (wr && word_end);
-  assign load      = take && i_vld;
-  assign o_pop     = load;
-  assign o_hdr_pop = IS_CPU && load && i_ctl.sop;
+  assign wr        = i_vld && !i_wfull;
+  assign o_pop     = wr && word_end;
+  assign o_hdr_pop = IS_CPU && wr && in_hdr && (hbeat_r == 2'd1);
+  assign cnt_cur   = first ? '0 : cnt_r;
 
   // Beat contents
   always_comb begin
     o_wbeat     = '0;
-    o_wbeat.sop = first_r;
+    o_wbeat.sop = first;
     if (in_hdr) begin
-      o_wbeat.data  = (hdr_left_r == 2'd2) ? hdr_r[BEAT_W-1:0] : hdr_r[2*BEAT_W-1:BEAT_W];
+      o_wbeat.data  = (hbeat_r == 2'd0) ? i_hdr[BEAT_W-1:0] : i_hdr[2*BEAT_W-1:BEAT_W];
       o_wbeat.nb_m1 = 3'd7;
     end else begin
-      o_wbeat.data  = data_r[beat_r*BEAT_W+:BEAT_W];
-      o_wbeat.last  = word_end && ctl_r.eop;
-      o_wbeat.user  = word_end && ctl_r.eop && ctl_r.bad;
-      o_wbeat.nb_m1 = (word_end && ctl_r.eop) ? ctl_r.last_b[2:0] : 3'd7;
+      o_wbeat.data  = i_data[beat_r*BEAT_W+:BEAT_W];
+      o_wbeat.last  = word_end && i_ctl.eop;
+      o_wbeat.user  = word_end && i_ctl.eop && i_ctl.bad;
+      o_wbeat.nb_m1 = (word_end && i_ctl.eop) ? i_ctl.last_b[2:0] : 3'd7;
     end
   end
 
   assign o_wvalid = wr;
-  assign o_commit = wr && (o_wbeat.last || (CUT && (cnt_r >= CNT_W'(CT_START_BEATS - 1))));
+  assign o_commit = wr && (o_wbeat.last || (CUT && (cnt_cur >= CNT_W'(CT_START_BEATS - 1))));
 
-  // Control state
+  // Beat indices of the head word, beats of the frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      have_r     <= 1'b0;
-      hdr_left_r <= '0;
-      first_r    <= 1'b0;
-      cnt_r      <= '0;
-    end else begin
-      if (take) begin
-        have_r <= i_vld;
+      beat_r  <= '0;
+      hbeat_r <= '0;
+      cnt_r   <= '0;
+    end else if (wr) begin
+      if (o_pop) begin
+        beat_r  <= '0;
+        hbeat_r <= '0;
+      end else if (in_hdr) begin
+        hbeat_r <= hbeat_r + 2'd1;
+      end else begin
+        beat_r <= beat_r + 1'b1;
       end
-      if (load) begin
-        hdr_left_r <= (IS_CPU && i_ctl.sop) ? 2'd2 : 2'd0;
-        first_r    <= i_ctl.sop;
-      end else if (wr) begin
-        first_r <= 1'b0;
-        if (in_hdr) begin
-          hdr_left_r <= hdr_left_r - 1'b1;
-        end
-      end
-      if (load && i_ctl.sop) begin
-        cnt_r <= '0;
-      end else if (wr && (cnt_r != CNT_W'(CT_START_BEATS))) begin
-        cnt_r <= cnt_r + 1'b1;
+      if (cnt_cur != CNT_W'(CT_START_BEATS)) begin
+        cnt_r <= cnt_cur + 1'b1;
+      end else begin
+        cnt_r <= cnt_cur;
       end
     end
   end
-
-  // Held word and beat index (datapath)
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      ctl_r  <= i_ctl;
-      data_r <= i_data;
-      beat_r <= '0;
-    end else if (wr && !in_hdr) begin
-      beat_r <= beat_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_hdr_pop) begin
-      hdr_r <= i_hdr;
-    end
-  end
-
-  // The frame start is taken from the FIFO head at load; the held copy is not needed.
-  logic unused_sop;
-  assign unused_sop = ctl_r.sop;
 
   // -----------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------
   // The dispatcher writes a frame's trap header with its first word.
   a_hdr_with_sop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_pop |-> i_hdr_vld)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr && in_hdr |-> i_hdr_vld)
   else $error("ita_ped_gearbox: first word of a CPU frame without its trap header");
 
   a_no_write_full :
@@ -149,12 +123,18 @@ module ita_ped_gearbox
   else $error("ita_ped_gearbox: write into a full transmit FIFO");
 
   a_beat_in_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) have_r |-> (beat_r <= last_beat))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vld |-> (beat_r <= last_beat))
   else $error("ita_ped_gearbox: beat index beyond the word");
+
+  // The head word is only left by its pop: the beat indices restart with the next word.
+  a_idx_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_vld |-> (beat_r == '0) && (hbeat_r == 2'd0))
+  else $error("ita_ped_gearbox: beat index held without a word");
 
   if (!IS_CPU) begin : g_mac_check
     a_hdr_only_cpu :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_left_r == 2'd0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hbeat_r == 2'd0)
     else $error("ita_ped_gearbox: header beats on a MAC port");
   end
 

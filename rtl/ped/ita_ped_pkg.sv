@@ -27,9 +27,24 @@ package ita_ped_pkg;
   localparam int unsigned DROP_EVT_SLOTS = 4;
 
   // Words of the core-side egress FIFO of each port (the read credits): two cells, at least
-  // four words.
+  // four words; with four or more words per cell, EG_RAM_WORDS (four cells of four words), so
+  // that the FIFO is a RAM array (ita_ram_fifo) of the depth that the RAM wrapper puts into a
+  // register file rather than a flop array of eight words and its read multiplexer.
+  localparam int unsigned EG_RAM_WORDS = 16;
+
   function automatic int unsigned eg_words(cfg_t c);
+    if (words_per_cell(c) >= 4) begin
+      return EG_RAM_WORDS;
+    end
     return (2 * words_per_cell(c) > 4) ? 2 * words_per_cell(c) : 4;
+  endfunction
+
+  // Entries of the CPU port's trap header FIFO: one per frame in the egress FIFO. A CPU-port
+  // frame has at least 60 bytes (four words of 16 bytes), so sixteen words hold at most four
+  // frames and the gearbox's; eight entries are enough there, and EGW where a frame may be one
+  // word.
+  function automatic int unsigned hdr_slots(cfg_t c);
+    return (eg_words(c) > 8) ? 8 : eg_words(c);
   endfunction
 
   // Worst-case cycles between the first reads of two consecutive cells of one frame: every
@@ -71,6 +86,61 @@ package ita_ped_pkg;
   endfunction
 
   // -----------------------------------------------------------------------------------------
+  // The dispatcher's descriptor: the fields of the queue manager's qm_pkt_t that the unit
+  // uses (walk, edit plan, trap header, trace), taken at the read context's input; the
+  // enqueue timestamp and the header offsets other than the network header's are not kept.
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    cell_ptr_t         head;
+    logic [CELL_W-1:0] ncells;
+    len_t              len;
+    logic              mcast;
+    rewrite_t          rw;
+    hdr_vec_t          present;
+    hdr_off_t          l3;           // offset of the IPv4 or IPv6 header
+    port_t             src_port;
+    trap_reason_e      trap_reason;
+    drop_reason_e      drop_reason;
+    logic              trace;
+    trace_id_t         trace_id;
+    ts_t               ts_in;
+  } ped_desc_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // is_cpu: the descriptor of the CPU port's read context. Only the CPU port's frames need
+  // the trap header's fields (ingress port, reasons, ingress timestamp), and only the other
+  // ports' frames are edited (rewrite, headers present, network header offset): the fields a
+  // port does not use are zero in its context, so that no context stores them.
+  function automatic ped_desc_t ped_desc(qm_pkt_t q, logic is_cpu);
+    ped_desc_t d;
+    d.head        = q.head;
+    d.ncells      = q.ncells;
+    d.len         = q.len;
+    d.mcast       = q.mcast;
+    d.rw          = q.rw;
+    d.present     = q.present;
+    d.l3          = q.off.l3;
+    d.src_port    = q.src_port;
+    d.trap_reason = q.trap_reason;
+    d.drop_reason = q.drop_reason;
+    d.trace       = q.trace;
+    d.trace_id    = q.trace_id;
+    d.ts_in       = q.ts_in;
+    if (is_cpu) begin
+      d.rw      = '0;
+      d.present = '0;
+      d.l3      = '0;
+    end else begin
+      d.src_port    = '0;
+      d.trap_reason = TRAP_NONE;
+      d.drop_reason = DROP_NONE;
+      d.ts_in       = '0;
+    end
+    return d;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // -----------------------------------------------------------------------------------------
   // Stage record: one core word between the cell read and the dispatcher. It is the boundary
   // at which the editor and the shifter stages go; the word's data travels beside it.
   // -----------------------------------------------------------------------------------------
@@ -85,7 +155,7 @@ package ita_ped_pkg;
     logic      bad;       // frame known bad: sent with tuser (abort) on its last beat
     byte_idx_t last_b;    // bytes in the frame's last word minus one (used with eop)
     len_t      olen;      // editor output: length of the edited frame
-    qm_pkt_t   pkt;       // the frame's descriptor, on every word of the frame
+    ped_desc_t pkt;       // the frame's descriptor, on every word of the frame
   } ped_word_t;
 
   // Side information of a cell read in flight, aligned with BM's response.
@@ -113,18 +183,88 @@ package ita_ped_pkg;
 
   // One beat as it leaves on the AXI4-Stream side.
   typedef struct packed {
+    logic              cnt;   // the beat entered the output slice with the core domain up
     logic              last;
     logic              user;
     logic [7:0]        keep;
     logic [BEAT_W-1:0] data;
   } ped_axis_t;
 
+  // -----------------------------------------------------------------------------------------
+  // Transmit records: one per frame that leaves on the egress stream, from the port clock back
+  // into core_clk (chapter "Packet editor and dispatcher", "Transmit records").
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic bad;    // the frame left with tuser (abort): known bad
+    len_t bytes;  // bytes the MAC took (the trap header included on the CPU port)
+  } ped_tx_rec_t;
+
+  // Entries of a port's transmit record crossing (the core side takes one per cycle, far
+  // faster than frames of at least six beats end in the port clock).
+  localparam int unsigned TX_REC_AW = 2;
+  // Sequence number of a frame on its port's egress path (mod 2^8; at most about 90 frames
+  // are between the dispatcher and their transmit record on any configuration).
+  localparam int unsigned TX_SEQ_W = 8;
+  // Frames of one port that can be between the dispatcher's first-word write and their
+  // transmit event, in frames of the shortest length (MIN_FRAME less the editor's shrink on
+  // a MAC port, MIN_FRAME and the trap header on the CPU port): the egress FIFO (the oldest
+  // frame's first word and whole frames behind it), the transmit FIFO, the transmit side
+  // (the frame on the stream and the next one's first beat in the output slice) and the
+  // record crossing with the record the core side has not taken yet.
+  function automatic int unsigned tx_frames(cfg_t c, int unsigned rd_lat, bit is_cpu);
+    int unsigned min_b;
+    int unsigned words;
+    int unsigned beats;
+    min_b = is_cpu ? (MIN_FRAME + TRAP_HDR_B) : (MIN_FRAME - EDIT_SHRINK_B);
+    words = (min_b - (is_cpu ? TRAP_HDR_B : 0) + (c.CORE_W / 8) - 1) / (c.CORE_W / 8);
+    beats = (min_b + BEAT_B - 1) / BEAT_B;
+    return (eg_words(
+        c
+    ) - 1) / words + 1 + ((1 << tx_aw(
+        c, rd_lat, is_cpu
+    )) + beats - 1) / beats + 2 + (1 << TX_REC_AW) + 1;
+  endfunction
+
+  // Entries per port of the transmit trace table (ita_ped_txev): the power of two at or above
+  // the larger of tx_frames() of a MAC port and of the CPU port, so that a frame's entry,
+  // indexed by its sequence number, is not written again before its transmit event.
+  function automatic int unsigned trc_seq_depth(cfg_t c, int unsigned rd_lat);
+    int unsigned n;
+    n = tx_frames(c, rd_lat, 1'b0);
+    if (tx_frames(c, rd_lat, 1'b1) > n) begin
+      n = tx_frames(c, rd_lat, 1'b1);
+    end
+    return 1 << $clog2(n);
+  endfunction
+
+  // Causes of an aborted frame in the packet-trace transmit record (trc_tx_t.cause).
+  localparam logic [1:0] TXC_BAD = 2'd0;  // frame known bad, sent with the abort
+  localparam logic [1:0] TXC_PORT_RESET = 2'd1;  // cut or flushed by a reset of the port clock
+  localparam logic [1:0] TXC_TX_DISABLED = 2'd2;  // discarded: transmit disabled on the port
+
+  // Kinds of a port's next transmit event towards the event merge.
+  typedef enum logic [1:0] {
+    TXE_SENT  = 2'd0,  // frame sent: evt.tx
+    TXE_BAD   = 2'd1,  // frame sent with the abort: DROP_TX_ABORT_BAD
+    TXE_RESET = 2'd2   // frame lost to a port-clock reset: DROP_TX_ABORT_RESET
+  } ped_txe_e;
+
+  // Bytes of a beat from its tkeep (contiguous from bit 0).
+  function automatic logic [3:0] keep_bytes(logic [7:0] k);
+    logic [3:0] n;
+    n = '0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      n = n + 4'(k[i]);
+    end
+    return n;
+  endfunction
+
   localparam int unsigned TRAP_HDR_W = 8 * TRAP_HDR_B;
 
   // CPU trap header, byte 0 in bits 7:0 (the first byte on the stream), multi-byte fields
   // most significant byte first, as the layout in ita_pkg. It reads only some descriptor fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [TRAP_HDR_W-1:0] trap_header(qm_pkt_t p);
+  function automatic logic [TRAP_HDR_W-1:0] trap_header(ped_desc_t p);
     logic [TRAP_HDR_W-1:0] h;
     h         = '0;
     h[7:0]    = 8'(p.trap_reason);
@@ -147,7 +287,7 @@ package ita_ped_pkg;
   // A descriptor whose cell count is not that of its length, or whose length is zero: the
   // frame is walked by its length and sent with an abort on its last beat.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic desc_bad(qm_pkt_t p);
+  function automatic logic desc_bad(ped_desc_t p);
     logic [CELL_W-1:0] cells;
     cells = CELL_W'(p.len >> $clog2(CELL_B)) + CELL_W'(p.len[$clog2(CELL_B)-1:0] != '0);
     return (p.len == '0) || (p.ncells != cells);
@@ -197,6 +337,9 @@ package ita_ped_pkg;
   } ped_nh_lbl_t;
 
   localparam int unsigned NH_MAC_W = $bits(ped_nh_mac_t);
+  // Width of the narrowest register-file tile (32 x 46) of the platform that the RAM wrapper
+  // maps small arrays to: a small next-hop table is split at a multiple of it.
+  localparam int unsigned NH_LANE_W = 46;
   localparam int unsigned NH_LBL_W = $bits(ped_nh_lbl_t);
 
   // Source of an output tag.
@@ -253,13 +396,18 @@ package ita_ped_pkg;
     logic [1:0]         bubbles;   // slots after the final read
     byte_idx_t          last_b;    // last byte of the edited frame's last word
     len_t               olen;      // edited length
+    // The operations applied, for the editor's trace record (VOP_NONE / MOP_NONE where an
+    // operation does not apply or the frame is not edited)
+    vlan_op_e           op0_app;
+    vlan_op_e           op1_app;
+    mpls_op_e           mop_app;
   } ped_plan_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The plan. is_cpu: frame to the CPU port; disc: discarded frame; bad: known bad (both sent
   // or dropped unedited); mac, lbl: the next hop's rewrite half (read when rw.routed).
-  function automatic ped_plan_t edit_plan(cfg_t c, qm_pkt_t p, logic is_cpu, logic disc, logic bad,
-                                          byte_idx_t walk_last_b, ped_nh_mac_t mac,
+  function automatic ped_plan_t edit_plan(cfg_t c, ped_desc_t p, logic is_cpu, logic disc,
+                                          logic bad, byte_idx_t walk_last_b, ped_nh_mac_t mac,
                                           ped_nh_lbl_t lbl);
     ped_plan_t       pl;
     logic            has0;
@@ -298,7 +446,7 @@ package ita_ped_pkg;
     pl.mac    = mac;
     pl.lbl    = lbl;
     pl.routed = p.rw.routed;
-    pl.l3     = p.off.l3;
+    pl.l3     = p.l3;
     has0      = p.present[HDR_VLAN0];
     has1      = p.present[HDR_VLAN1] && has0;
     pl.nt_in  = 2'(has0) + 2'(has1);
@@ -382,11 +530,16 @@ package ita_ped_pkg;
     delta    = 4 * du;
     pl.p_out = pl.edit ? 6'(p_out) : 6'd0;
     pl.olen  = len_t'(int'(p.len) + delta);
-    len1     = p.len - len_t'(1);
-    olen1    = pl.olen - len_t'(1);
-    nw_in    = 9'(len1 >> lcb);
-    nw_out   = 9'(olen1 >> lcb);
-    many     = (nw_in != '0);
+    if (pl.edit) begin
+      pl.op0_app = push0 ? VOP_PUSH : (pop0 ? VOP_POP : (pl.t0_rw ? VOP_REWRITE : VOP_NONE));
+      pl.op1_app = push1 ? VOP_PUSH : (pop1 ? VOP_POP : (pl.t1_rw ? VOP_REWRITE : VOP_NONE));
+      pl.mop_app = m_push ? MOP_PUSH : (m_swap ? MOP_SWAP : (m_pop ? MOP_POP : MOP_NONE));
+    end
+    len1   = p.len - len_t'(1);
+    olen1  = pl.olen - len_t'(1);
+    nw_in  = 9'(len1 >> lcb);
+    nw_out = 9'(olen1 >> lcb);
+    many   = (nw_in != '0);
     // An output word needs the next input word: a shrink of a frame of several words; on a
     // core word narrower than the snapshot, every edited frame (its rebuilt part needs input
     // bytes of the second word before the first output word).

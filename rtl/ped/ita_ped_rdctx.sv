@@ -58,7 +58,7 @@ module ita_ped_rdctx
   localparam int unsigned CB = core_bytes(CFG);
   localparam int unsigned LCB = $clog2(CB);  // log2 of core bytes
   localparam int unsigned LCELL = $clog2(CELL_B);
-  localparam int unsigned DW = $bits(qm_pkt_t);
+  localparam int unsigned DW = $bits(ped_desc_t);
 
   if (WPC < 1 || WPC > 4) begin : g_wpc_error
     $error("ita_ped_rdctx: 1 to 4 core words per cell");
@@ -70,22 +70,24 @@ module ita_ped_rdctx
   // -----------------------------------------------------------------------------------------
   // Descriptor FIFO and loading
   // -----------------------------------------------------------------------------------------
-  logic                               fifo_wr;
-  logic                               fifo_wready;
-  logic                               fifo_vld;
-  logic                               fifo_pop;
-  qm_pkt_t                            fifo_pkt;
-  logic    [$clog2(PED_DESC_SLOTS):0] fifo_count;
-  logic                               act_r;  // a frame walk is in progress
-  logic                               bypass;  // load the arriving descriptor directly
-  logic                               load;
-  qm_pkt_t                            ld_pkt;
+  logic                                 fifo_wr;
+  logic                                 fifo_wready;
+  logic                                 fifo_vld;
+  logic                                 fifo_pop;
+  ped_desc_t                            fifo_pkt;
+  ped_desc_t                            dq_desc;
+  logic      [$clog2(PED_DESC_SLOTS):0] fifo_count;
+  logic                                 act_r;  // a frame walk is in progress
+  logic                                 bypass;  // load the arriving descriptor directly
+  logic                                 load;
+  ped_desc_t                            ld_pkt;
 
   assign bypass   = !act_r && !fifo_vld && i_dq_vld;
   assign fifo_pop = !act_r && fifo_vld;
   assign load     = bypass || fifo_pop;
   assign fifo_wr  = i_dq_vld && !bypass;
-  assign ld_pkt   = fifo_vld ? fifo_pkt : i_dq_pkt;
+  assign dq_desc  = ped_desc(i_dq_pkt, PORT == cpu_port(CFG));
+  assign ld_pkt   = fifo_vld ? fifo_pkt : dq_desc;
 
   ita_sync_fifo #(
       .W(DW),
@@ -95,7 +97,7 @@ module ita_ped_rdctx
       .i_rst_n (i_rst_n),
       .i_wvalid(fifo_wr),
       .o_wready(fifo_wready),
-      .i_wdata (i_dq_pkt),
+      .i_wdata (dq_desc),
       .o_rvalid(fifo_vld),
       .i_rready(fifo_pop),
       .o_rdata (fifo_pkt),
@@ -152,7 +154,7 @@ module ita_ped_rdctx
   logic                   cur_vld_r;
   cell_ptr_t              nxt_ptr_r;  // next cell, when it came back before the current one ended
   logic                   nxt_vld_r;
-  qm_pkt_t                pkt_r;
+  ped_desc_t              pkt_r;
   byte_idx_t              last_b_r;
 
   logic                   c_act;
@@ -163,7 +165,7 @@ module ita_ped_rdctx
   logic      [       1:0] c_word;
   logic                   c_cur_vld;
   cell_ptr_t              c_cur_ptr;
-  qm_pkt_t                c_pkt;
+  ped_desc_t              c_pkt;
   byte_idx_t              c_last_b;
 
   assign c_act       = act_r || load;

@@ -2,42 +2,46 @@
 // the CPU trap stream).
 //
 // Function: reads beats from the transmit FIFO and drives the AXI4-Stream master through a
-// two-entry registered slice: tdata, tkeep (partial only on the last beat), tlast, tuser
-// (abort: the frame is bad). Frame integrity across resets: after this domain's reset the
-// reader drops beats until a frame's first beat (the core side may still be writing the tail
-// of a frame); when the core domain enters reset in the middle of a frame (its reset seen
-// here through ita_reset_sync, the same way the transmit FIFO sees it), the frame is ended
-// with one extra beat carrying tlast and tuser.
-// Pause: i_pause (the MAC's level in this clock: do not start a new frame) holds a frame's
-// first beat in the FIFO; a frame that has started is sent to its end.
-// Underrun: a frame that has started is never found with an empty FIFO before its last beat
-// while the output slice can take a beat (the dispatcher's rate rule); an occurrence is
-// asserted and reported by toggling o_underrun_tgl.
-// Latency: one cycle from the FIFO head to tvalid.
+// two-entry registered slice (tkeep partial only on the last beat, tuser = abort). After this
+// domain's reset the reader drops beats until a frame's first beat; when the core domain
+// enters reset in the middle of a frame (seen through ita_reset_sync), the frame is ended with
+// one extra beat carrying tlast and tuser.
+// Pause: i_pause holds a frame's first beat in the FIFO; a started frame is sent to its end.
+// Underrun: a started frame never finds the FIFO empty before its last beat while the slice
+// can take a beat (the dispatcher's rate rule): asserted, and toggles o_underrun_tgl.
+// Transmit record: o_rec_vld pulses after the handshake of a frame's last beat at the MAC,
+// with the bytes taken and the abort mark, for every frame whose beats entered the slice
+// while the core domain was up (the abort beat of a core reset makes none).
+// Latency: one cycle from the FIFO head to tvalid; the record one cycle after the last
+// beat's handshake.
 // Handshakes: FIFO first-word-fall-through (o_rready pops); AXI4-Stream valid/ready, data
 // held while tvalid and not tready.
 module ita_ped_tx
+  import ita_pkg::*;
   import ita_ped_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
+    input  logic               i_clk,
+    input  logic               i_rst_n,
     // Reset of the core domain (asynchronous here, synchronized inside)
-    input  logic             i_core_rst_n,
+    input  logic               i_core_rst_n,
     // Pause level of the MAC (this clock): no new frame starts while high
-    input  logic             i_pause,
+    input  logic               i_pause,
     // Transmit FIFO read side
-    input  logic             i_rvalid,
-    input  ped_beat_t        i_rbeat,
-    output logic             o_rready,
+    input  logic               i_rvalid,
+    input  ped_beat_t          i_rbeat,
+    output logic               o_rready,
     // AXI4-Stream master
-    output logic             o_tvalid,
-    input  logic             i_tready,
-    output logic      [63:0] o_tdata,
-    output logic      [ 7:0] o_tkeep,
-    output logic             o_tlast,
-    output logic             o_tuser,
+    output logic               o_tvalid,
+    input  logic               i_tready,
+    output logic        [63:0] o_tdata,
+    output logic        [ 7:0] o_tkeep,
+    output logic               o_tlast,
+    output logic               o_tuser,
+    // Transmit record of a frame that left (to the record crossing)
+    output logic               o_rec_vld,
+    output ped_tx_rec_t        o_rec,
     // Underrun event, toggled (level, crosses by a two-flop synchronizer)
-    output logic             o_underrun_tgl
+    output logic               o_underrun_tgl
 );
 
   logic      core_up_n;  // core domain out of reset, synchronous to i_clk (1 = up)
@@ -67,7 +71,8 @@ module ita_ped_tx
 
   always_comb begin
     sl_valid = abort_now || pass;
-    sl_data  = '0;
+    sl_data = '0;
+    sl_data.cnt = !abort_now && core_up_n;
     if (abort_now) begin
       sl_data.last = 1'b1;
       sl_data.user = 1'b1;
@@ -105,13 +110,45 @@ module ita_ped_tx
       .o_data (out_data)
   );
 
-  assign o_tdata  = out_data.data;
-  assign o_tkeep  = out_data.keep;
-  assign o_tlast  = out_data.last;
-  assign o_tuser  = out_data.user;
+  assign o_tdata = out_data.data;
+  assign o_tkeep = out_data.keep;
+  assign o_tlast = out_data.last;
+  assign o_tuser = out_data.user;
+
+  // Transmit record: bytes of the frame counted at the MAC handshake.
+  logic take;
+  len_t bytes_r;
+  len_t bytes_nxt;
+  logic rec_vld_r;
+  ped_tx_rec_t rec_r;
+
+  assign take      = o_tvalid && i_tready;
+  assign bytes_nxt = bytes_r + len_t'(keep_bytes(out_data.keep));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bytes_r   <= '0;
+      rec_vld_r <= 1'b0;
+    end else begin
+      rec_vld_r <= take && out_data.last && out_data.cnt;
+      if (take) begin
+        bytes_r <= out_data.last ? '0 : bytes_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && out_data.last) begin
+      rec_r.bad   <= out_data.user;
+      rec_r.bytes <= bytes_nxt;
+    end
+  end
+
+  assign o_rec_vld = rec_vld_r;
+  assign o_rec     = rec_r;
 
   // Underrun: inside a frame, the slice can take a beat and the FIFO has none.
-  assign underrun = in_frame_r && !abort_now && sl_ready && !i_rvalid;
+  assign underrun  = in_frame_r && !abort_now && sl_ready && !i_rvalid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -32,14 +32,22 @@ module ita_unit_ped
     input  logic                                i_rd_hold,
     // Transmit enable per MAC port
     input  logic         [        NM-1:0]       i_tx_enable,
+    // Router MAC (quasi-static) and the end of the next-hop table's reset sweep
+    input  mac_t                                i_router_mac,
+    output logic                                o_init_done,
     // Table access
     input  ta_req_t                             i_ta_req,
     output ta_rsp_t                             o_ta_rsp,
+    // Timestamp (transmit trace records)
+    input  ts_t                                 i_ts,
     // Events, interrupt event
     output cnt_evt_t                            o_evt_tx,
     output cnt_evt_t                            o_evt_drop,
     input  logic                                i_evt_drop_busy,
     output logic                                o_irq_underrun,
+    // Packet-trace taps
+    output trc_tap_t                            o_trc_edit,
+    output trc_tap_t                            o_trc_tx,
     // MAC egress ports (tx_clk per port)
     input  logic         [        NM-1:0]       i_tx_clk,
     // The transmit resets also enter the reset synchronizers of the crossing FIFOs.
@@ -78,12 +86,17 @@ module ita_unit_ped
       .i_rd_data      (i_rd_data),
       .i_rd_hold      (i_rd_hold),
       .i_tx_enable    (i_tx_enable),
+      .i_router_mac   (i_router_mac),
+      .o_init_done    (o_init_done),
       .i_ta_req       (i_ta_req),
       .o_ta_rsp       (o_ta_rsp),
+      .i_ts           (i_ts),
       .o_evt_tx       (o_evt_tx),
       .o_evt_drop     (o_evt_drop),
       .i_evt_drop_busy(i_evt_drop_busy),
       .o_irq_underrun (o_irq_underrun),
+      .o_trc_edit     (o_trc_edit),
+      .o_trc_tx       (o_trc_tx),
       .i_tx_clk       (i_tx_clk),
       .i_tx_rst_n     (i_tx_rst_n),
       .o_tx_tvalid    (o_tx_tvalid),
