@@ -23,6 +23,7 @@ it says so.
    ped
    ctl
    obs
+   obs_trace
    registers
    integration
    implementation
@@ -35,3 +36,4 @@ it says so.
    testplan_sch
    testplan_ped
    testplan_lpm
+   testplan_obs

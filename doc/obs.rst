@@ -6,9 +6,9 @@ every class of the event bus without loss at any event rate the units can produc
 atomic snapshot of every counter at one cycle while traffic keeps counting, keeps per-queue
 and buffer-wide occupancy watermarks and an eight-bin latency histogram per queue, and serves
 all of them through the table-access bus. The capture buffer and the packet tracer are a
-separate part of the unit, described in their own chapter when they are built; they take the
-table ids 0x99 to 0x9F and the interrupt events IRQ_OBS_CAPTURE and IRQ_OBS_TRACE, and the
-capture buffer may request a snapshot (input ``i_snap_req``, "Snapshot").
+separate part of the unit: the capture buffer is described below ("Capture buffer"; table
+ids 0x99 to 0x9B, interrupt event IRQ_OBS_CAPTURE; it may request a snapshot, "Snapshot"),
+the packet tracer in the chapter "Packet tracer" (0x9C, 0x9D, IRQ_OBS_TRACE).
 
 Function
 --------
@@ -37,7 +37,12 @@ Each event adds its packets (one, or the count of a bulk event, below) and its b
 entry. ING and the pipeline may both report a drop in the same cycle, so the drop-reason table
 has two banks and a read returns their sum; a read and clear clears both. The replicator's
 copy drops (``mc_drop``) are copies, not frames, and have their own table, so that the
-drop-reason table keeps counting every discarded frame once.
+drop-reason table keeps counting every discarded frame once. ``tx`` counts the frames a MAC
+(or the trap port) took whole, from the dispatcher's transmit records; a frame aborted on
+the egress stream is counted once in the drop-reason table instead, as
+``DROP_TX_ABORT_BAD`` (sent with the abort) or ``DROP_TX_ABORT_RESET`` (cut or flushed by a
+reset of its port clock; 0 bytes), chapter "Packet editor and dispatcher", "Transmit
+records".
 
 Every counter entry is ``obs_cnt_t`` (``ita_obs_pkg``), 128 bits, which is also the table data:
 
@@ -50,8 +55,8 @@ Data bits  Field        Meaning
 ========== ============ ==================================================================
 
 In TA_RDATA0..3: TA_RDATA0 = packets 31:0, TA_RDATA1 = packets 63:32, TA_RDATA2 = bytes
-31:0, TA_RDATA3 = bytes 63:32. The histogram bank stores only the 64-bit count (its RAM is 64
-bits wide) and reads bytes as zero.
+31:0, TA_RDATA3 = bytes 63:32. The histogram bank and the maintenance bank (TBL_OBS_EM_CNT)
+store only the 64-bit count (their RAMs are 64 bits wide) and read bytes as zero.
 
 Init
 ----
@@ -66,7 +71,9 @@ edges, the watermarks and the snapshot count and timestamp are registers with a 
 Tables
 ------
 
-OBS owns the table ids 0x90 to 0x98. Index layouts (every ``ta_req_t.index`` bit above the
+OBS owns the table ids 0x90 to 0x9D: the counter, watermark and control tables below (0x90
+to 0x98), the capture buffer's (0x99 to 0x9B, "Capture buffer") and the packet tracer's (0x9C,
+0x9D, chapter "Packet tracer"). Index layouts (every ``ta_req_t.index`` bit above the
 layout must be zero, except SNAP where the table has it):
 
 ==================== ==== ============================== ==================================
@@ -80,7 +87,7 @@ TBL_OBS_DROP_CNT     0x92 ``{snap[16], reason[4:0]}``    0 to 31, ``drop_reason_
 TBL_OBS_MC_CNT       0x93 ``{snap[16], kind[8:7],``      kind 0 copy enqueued, 1 copy
                           ``qid[6:0]}``                  dropped for the queue; qid below
                                                          total queues
-TBL_OBS_MC_DROP  0x94 ``{snap[16], reason[4:0]}``    0 to 31, ``drop_reason_e`` of the
+TBL_OBS_MC_DROP      0x94 ``{snap[16], reason[4:0]}``    0 to 31, ``drop_reason_e`` of the
                                                          replicator's copy drops
 TBL_OBS_EM_CNT       0x95 ``{snap[16], event[2:0]}``     0 to 7, ``em_evt_e`` (6 and 7 are
                                                          never counted and read 0)
@@ -154,7 +161,7 @@ short as one 8-byte beat, so every MAC port can produce one drop event per ``rx_
 four ports on Lab-min, 2.5 per core cycle. No FIFO depth covers that rate at one event per
 core cycle. The path is therefore sized in two steps:
 
-1. Per source, the drop event FIFO (dual-clock, 16 entries) is read every core cycle in which
+1. Per source, the drop event FIFO (dual-clock, 8 entries) is read every core cycle in which
    it holds an event. A source writes at most one event per cycle of its own clock, slower
    than the core clock (390.625 or 200 MHz against 625 MHz), so the FIFO holds at most the
    events of one pointer round trip: 2 synchronizer cycles each way plus the pointer
@@ -225,7 +232,8 @@ Per entry, each bank keeps a copy-pending flag (flops) and a snapshot RAM of its
   same way (the read is itself the first operation on the entry).
 * A snapshot read is an access operation of the bank (a slot, as for a live read): it
   returns the snapshot value computed in its pass if its entry was still flagged, else the
-  snapshot RAM word, read in S2 with the write of the operation one ahead forwarded.
+  snapshot RAM word, read in S3 (when every write of it by an operation ahead is done) and
+  returned from the RAM's read register.
 * A new request before the copy has finished sets every flag again: the older snapshot is
   replaced by the new one. COPY_BUSY in TBL_OBS_CTRL entry 0 reads 1 while any flag of any
   bank is set; software does not need to wait for it.
@@ -264,6 +272,262 @@ cycle before the request; ``cur`` the input of the cycle before the request); a 
 cycle. The answer is on ``o_ta_rsp`` in cycle 2. Registers: total queues + 1 entries of 2 x (CELL_W + 1) bits
 (15-bit counts).
 
+Capture buffer
+--------------
+
+The capture buffer (``ita_obs_cap``, ``ita_obs_cap_match``, ``ita_obs_cap_store``) records
+the first 128 bytes and the metadata of every frame that matches a trigger, Edge-switch
+``CFG.CAPTURE`` = 256 entries, Lab-min 16. It evaluates every frame, one per cycle at line
+rate; it never stalls or drops a frame and never back-pressures a unit.
+
+Where the data comes from
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer manager writes a frame's cells as its words arrive and joins the frame with its
+descriptor at the frame's end (chapter "Buffer manager", join). The parser passes a word on
+one cycle after taking it and issues the parse result at least 8 cycles after the frame's
+first word, and the resolver adds 11 (chapter "Action resolver"), so a short frame's words
+have passed the buffer manager before its descriptor arrives. The bytes therefore have to be
+written before the frame is known to match, and the capture buffer decides at the join:
+
+* **Field match at the parse result.** For every parse result (``res_vld``, PRS to RSV) the
+  parse-side fields of every trigger word are compared (P1, registered); in P2 one bit per
+  trigger word, the port the frame acts as and the low 8 bits of its ingress timestamp are
+  written into the *frame ring* (field half). No parsed field is delayed.
+* **Bytes from the realigned word stream.** The buffer manager's aligner hands the writer one
+  cell word per cycle, byte 0 of the frame in byte 0 of its first cell word (tap
+  ``o_cap_tap`` / ``o_cap_data`` of ``ita_bm``). At each frame's first cell word (registered,
+  A1) the capture buffer takes the lowest free *record slot* of its byte RAM, notes it in the
+  frame ring (slot half) and writes the frame's first 128 / core-bytes cell words into it
+  (Edge-switch 2, Lab-min 8), one per cycle as they pass. A slot holds 128 bytes.
+* **Early return of a slot.** The frame ring holds every frame, in frame order, from its parse
+  result or its first cell word (whichever comes first) to its join: ``DESC_CREDITS`` = 32
+  entries, since a frame holds a parser credit from its first word to its join (asserted
+  never full). A check pointer visits each frame, one per cycle, as soon as both halves are
+  written: a frame that cannot match (EN 0, STOPPED, or no enabled trigger word whose
+  parse-side bit is set) returns its slot there. A slot is therefore held to the join only by
+  a frame whose parse-side fields match an enabled word.
+* **Decision match at the join.** The tap also shows each join of the buffer manager (the
+  cycle in which a frame record and its descriptor leave their FIFOs, in frame order) with
+  the descriptor, the counted length and the frame's error and exhaustion marks. One cycle
+  later (J1) the ring's head is the joined frame (frames reach the parser, the aligner and the
+  join in one order; asserted by the port and timestamp bits of the field half, which must
+  equal the descriptor's); the decision fields are compared, and the frame is committed or
+  its slot (if it still has one) returned.
+
+Slots are *indirect*: the byte RAM has ``CFG.CAPTURE`` + ``S`` slots, ``S`` the spare slots
+(Edge-switch 32, Lab-min 8), and a map gives each entry its slot. A commit writes the entry's
+metadata, points the entry at the frame's slot and returns the slot the entry held before; a
+frame that does not match returns its own slot at the check or at J1. So the bytes of a frame
+that does not match are written only into a spare slot, which is reused, and never into an
+entry. Up to two slots return in one cycle (one at the check, one at J1) and one is taken;
+the free spare slots are a vector of flags, the lowest free one taken first.
+
+A frame holds a slot from its first cell word to its check (about the parse latency, at most
+14 cycles on Lab-min, chapter "Header parser", plus 3), and to its join only when its
+parse-side fields match. On Edge-switch ``S`` = ``DESC_CREDITS``, so every frame in flight
+has a slot. On Lab-min ``S`` = 8: a frame takes at least four cell words, so about 4 frames
+are between their first word and their check, and the other slots serve frames whose
+parse-side fields match, up to their joins (derived here, not measured). A matching frame
+that found no free slot is counted in NOREC_SLOT (status below); that needs more than about
+4 such frames waiting for their joins at once, as when the join waits (chapter "Buffer
+manager", join) and most frames match (a trigger with few fields).
+If EN, WORD_EN or a parse-side trigger field changes while frames are in flight, a frame
+checked under the old values can match at the join without its slot (NOREC_SLOT).
+
+Trigger
+~~~~~~~
+
+``cap_trig_words(CFG)`` trigger words (Edge-switch 4, Lab-min 2). Each word has a match value
+and a mask of the same layout; a field matches when ``(value ^ match) & mask`` is zero, so a
+mask of zero matches every frame. A word matches when every field matches; a frame matches
+when an enabled word (CTRL WORD_EN) matches. Fields and where they are taken:
+
+================ ======= =================================================================
+Field            Bits    Source
+================ ======= =================================================================
+SRC_PORT         4       descriptor ``src_port`` (the port a pipeline-inject frame acts as)
+DST_PORT         4       descriptor ``dst_port`` (meaningful with ACT_FORWARD)
+GROUP            10      descriptor ``group`` (meaningful with ACT_GROUP)
+ACTION           2       descriptor ``action`` (``action_e``)
+DROP             6       drop reason at the join: DROP_OVERSIZE (error mark, truncated),
+                         DROP_MAC_ERROR (error mark), the descriptor's ``drop_reason`` for
+                         ACT_DROP, DROP_BUF_EXHAUSTED (cells ran out), else DROP_NONE; the
+                         precedence of the join. Drops decided after the join (admission,
+                         no descriptor) are not known: such a frame matches DROP_NONE
+TRAP             4       descriptor ``trap_reason``
+VID              12      descriptor ``vid`` (ingress VLAN)
+IP_PROTO         8       parse result ``ip_proto``
+L4_SPORT         16      parse result ``l4_sport``
+L4_DPORT         16      parse result ``l4_dport``
+PRESENT          12      parse result ``present`` (``hdr_bit_e``), e.g. mask bit HDR_IPV6
+MAC_DA, MAC_SA   48 each parse result ``mac_da``, ``mac_sa``
+IP_SRC, IP_DST   128     parse result ``ip_src``, ``ip_dst`` (IPv4 in bits 31:0, upper zero)
+================ ======= =================================================================
+
+Record
+~~~~~~
+
+Per committed frame: the metadata entry (TBL_OBS_CAP_META) and the slot's bytes
+(TBL_OBS_CAP_BYTES). The record's byte count is the frame's counted length, at most 128;
+bytes at or past it read as zero. Metadata (128 bits):
+
+======== =========== =====================================================================
+Bits     Field       Meaning
+======== =========== =====================================================================
+31:0     TS          the descriptor's ingress timestamp (``ts``)
+47:32    TRACE_ID    the descriptor's ``trace_id``
+63:48    SEQ         number of the frame among the matching frames since the last CLEAR,
+                     from 0, modulo 2^16 (a gap shows matching frames not recorded)
+67:64    SRC_PORT    as in the trigger
+81:68    LEN         descriptor ``len`` (bytes)
+89:82    CAP_LEN     bytes recorded, min(counted length, 128)
+91:90    ACTION      as in the trigger
+95:92    DST_PORT
+105:96   GROUP
+111:106  DROP        the drop reason at the join, as in the trigger
+115:112  TRAP
+119:116  WORDS       the trigger words that matched (bit w: word w)
+120      TRACE       the descriptor's ``trace`` flag
+126:121  zero
+127      VALID       the entry holds a record (written since the last CLEAR)
+======== =========== =====================================================================
+
+An entry not written since the last CLEAR (or reset) reads all zero, metadata and bytes.
+
+Tables
+~~~~~~
+
+Reads of every capture table are served in a fixed number of cycles, also while frames are
+recorded (the record RAMs' read ports serve only table access): the answer is on
+``o_ta_rsp`` in cycle 3 after the request, also an error answer. ``clr`` is ignored.
+
+TBL_OBS_CAP_CFG (0x99), index ``entry[5:0]``:
+
+============ ======= ====== ================================================================
+Entry        Bits    Access Meaning
+============ ======= ====== ================================================================
+0 CTRL       0       R/W    EN: armed (frames are evaluated while EN is 1)
+             1       R/W    WRAP: 0 one-shot (stop when every entry is written), 1 wrap
+                            (overwrite the oldest)
+             2       R/W    FREEZE: request the counter snapshot at the trigger
+             7:4     R/W    WORD_EN: trigger words in use (bits at or above
+                            ``cap_trig_words(CFG)`` read 0)
+             8       W      CLEAR: with the write, clear the status (below), every entry's
+                            VALID, TRIGGERED and the write pointer; reads 0
+1 STATUS     15:0    R      WPTR: the entry the next record goes to
+             16      R      WRAPPED: wrap mode has overwritten entries (the oldest entry is
+                            WPTR)
+             17      R      STOPPED: one-shot mode has written every entry
+             18      R      TRIGGERED: a frame has matched since the last CLEAR
+             19      R      ARMED: EN and not STOPPED
+             63:32   R      WRITTEN: records written since the last CLEAR, modulo 2^32
+             95:64   R      MATCHED: frames matched since the last CLEAR, modulo 2^32
+             111:96  R      NOREC_FULL: matched while STOPPED (saturates at 0xFFFF)
+             127:112 R      NOREC_SLOT: matched without a slot (saturates at 0xFFFF)
+2 CAPS       15:0    R      ``CFG.CAPTURE``
+             19:16   R      trigger words
+             31:24   R      spare slots ``S``
+16 + 8w + p  127:0   R/W    trigger word w, part p: 0 value of the small fields, 1 their
+                            mask, 2 MAC value, 3 MAC mask, 4 IP_SRC value, 5 IP_SRC mask,
+                            6 IP_DST value, 7 IP_DST mask (w below the trigger words)
+============ ======= ====== ================================================================
+
+Small fields (parts 0 and 1): bits 3:0 SRC_PORT, 7:4 DST_PORT, 17:8 GROUP, 19:18 ACTION,
+25:20 DROP, 29:26 TRAP, 41:30 VID, 49:42 IP_PROTO, 65:50 L4_SPORT, 81:66 L4_DPORT, 93:82
+PRESENT, 127:94 zero (written bits ignored). MAC parts: bits 47:0 MAC_DA, 95:48 MAC_SA,
+127:96 zero. IP parts: the 128-bit address. Reset: every register 0 (disarmed, one-shot, no
+word enabled).
+
+A write to entry 0 answers with the entry as written (CLEAR reads 0); a write to STATUS or
+CAPS, an index outside the table or a trigger word at or above the trigger words is answered
+with ``err``.
+
+TBL_OBS_CAP_META (0x9A), index ``entry`` (below ``CFG.CAPTURE``): the metadata above; read
+only.
+
+TBL_OBS_CAP_BYTES (0x9B), index ``{entry, chunk[2:0]}``: bytes ``16*chunk`` to
+``16*chunk + 15`` of the entry's record, byte ``16*chunk + i`` in data bits ``8*i+7 : 8*i``
+(127:0); read only.
+
+A write to 0x9A or 0x9B, or an entry at or above ``CFG.CAPTURE``, is answered with ``err``.
+
+Modes, arming and clear
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While ARMED, each frame at J1 is evaluated: a matching frame increments MATCHED and takes the
+SEQ of the old count; it is written to entry WPTR, and WPTR and WRITTEN advance (WPTR from
+``CFG.CAPTURE`` - 1 to 0). In one-shot mode the commit that writes the last entry sets
+STOPPED; later matching frames count in NOREC_FULL. In wrap mode that commit sets WRAPPED and
+recording goes on over the oldest entries. A matching frame without a slot counts in
+NOREC_SLOT and is not written. While EN is 0 no frame is evaluated or counted. To re-arm after
+a one-shot capture, write CTRL with EN 1 and CLEAR 1. Changing the trigger words while armed
+takes effect from the next frame at P1 and the next join; a frame in between may be evaluated
+with the old parse-side and the new decision-side values.
+
+Counter freeze
+~~~~~~~~~~~~~~
+
+With FREEZE set, the first matching frame after a CLEAR (TRIGGERED going to 1) requests the
+counter snapshot of this unit (the path of ``i_snap_req``, "Snapshot"). The request is in
+J1, so the snapshot cycle is two cycles after the frame's join in the buffer manager: the
+snapshot holds every event issued up to that cycle, which includes the trigger frame's
+receive count and, when the join drops the frame, its drop count (a join drop is counted one
+cycle after the join), and never the frame's admission decision, enqueue or any later event
+(the enqueue stage decides three cycles after the join at the earliest). Software reads the
+snapshot copies (index bit SNAP) while the live counters go on counting; a later snapshot
+request (a write of TBL_OBS_CTRL entry 0) replaces them.
+
+Interrupt
+~~~~~~~~~
+
+A one-cycle pulse on IRQ_OBS_CAPTURE (``irq_bit_e``, into the control unit's interrupt status
+of OBS) in the cycle after J1 of the first matching frame after a CLEAR, and of the commit that
+sets STOPPED in one-shot mode (one pulse if both fall on one frame).
+
+Latency and rates
+~~~~~~~~~~~~~~~~~
+
+* Parse result to the frame ring's field half: 2 cycles (P1 compare, P2 write); first cell
+  word to the slot half: 1 cycle (A1); the check follows in the cycle after both halves are
+  written, or later while earlier frames wait for theirs (one check per cycle). Join to
+  commit: 1 cycle (J1); the entry reads as written from the cycle after J1.
+* Rates: one parse result, one cell word, one check and one join per cycle; back-to-back
+  frames of any length are evaluated and recorded, one commit per cycle. The byte RAM takes
+  one write per cycle (the cell word); its read port and the metadata RAM's read port serve
+  only table access.
+* A table access that reads an entry committed in the same cycle gets the entry as before the
+  commit; in wrap mode a byte read of an entry being overwritten returns the old or the new
+  record (compare SEQ before and after).
+
+RAMs and registers
+~~~~~~~~~~~~~~~~~~
+
+============== ============================== ========================== ===================
+Array          Edge-switch                    Lab-min                    Wrapper
+============== ============================== ========================== ===================
+record bytes   512 x 576 (288 slots x 2)      128 x 192 (24 slots x 8)   ``ita_ram_1r1w``
+metadata       128 x 256                      128 x 16                   ``ita_ram_1r1w``
+free slots     288 flags                      24 flags                   registers
+entry map      256 x 9 flops                  16 x 5 flops               registers
+VALID          256 flops                      16 flops                   registers
+trigger words  4 x 2 x 446 flops              2 x 2 x 446 flops          registers
+frame ring     32 x 26 flops                  32 x 20 flops              registers
+============== ============================== ========================== ===================
+
+Assertions
+~~~~~~~~~~
+
+The frame ring never overflows at a parse result or a first cell word; at every join the ring
+holds both halves of the frame and its port and timestamp bits equal the descriptor's
+(alignment); the check pointer stays between the head and both write pointers; a commit only
+for a frame with a slot, to an entry in range; the write pointer moves on after each commit,
+and before wrap mode has wrapped no entry is written twice (WRITTEN equals WPTR at each
+commit); no commit while STOPPED; two slots returned in one cycle differ and neither is free;
+free spare slots plus slots held by frames in the ring equal ``S`` (no slot lost or
+duplicated); the response bus is zero outside a response; a joined descriptor's action is an
+``action_e`` value and its port, timestamp and length are known.
+
 Modules
 -------
 
@@ -276,7 +540,17 @@ ita_obs_cnt_bank  one bank: RAM, slot selection, deferred events, update pipelin
                   forwarding, snapshot flags, snapshot RAM and background copy
 ita_obs_hist      latency and bin of each dequeue (H1 to H3)
 ita_obs_wm        per-queue and buffer-wide watermark registers and their table
-ita_obs_pkg       ``obs_cnt_t``, ``obs_evt_t``, index layouts, banks, CLAIM_WAIT, edges
+ita_obs_pkg       ``obs_cnt_t``, ``obs_evt_t``, index layouts, banks, CLAIM_WAIT, edges;
+                  capture layouts (``cap_trig_t``, ``cap_meta_t``, ``cap_status_t``),
+                  ``cap_trig_words``, ``cap_spare``, ``cap_words``
+ita_obs_cap       capture buffer: control, status and trigger registers, commit at J1,
+                  freeze request, interrupt, its three tables
+ita_obs_cap_match capture trigger: parse-side compare (P1), join register, decision-side
+                  compare (J1)
+ita_obs_cap_store capture records: frame ring and its check, free spare slots, entry map,
+                  VALID bits, byte and metadata RAMs and their reads
+ita_obs_trace     packet tracer: stage FIFOs, merge, record RAM, its two tables (chapter
+                  "Packet tracer")
 ita_ing_evt       (ING) counting slots of the ingress drops and their bulk-event merge
 ================= =========================================================================
 
@@ -293,7 +567,17 @@ i_ts          in    ``ts_t`` timestamp of the control unit
 i_deq_rsp     in    ``deq_rsp_t`` of the queue manager (histogram)
 i_q_cells     in    occupancy in cells per global queue, CELL_W + 1 bits each (from QM)
 i_buf_used    in    used cells of the whole buffer, CELL_W + 1 bits (from BM)
-i_snap_req    in    snapshot request pulse (capture buffer), 0 when unused
+i_snap_req    in    snapshot request pulse from outside the unit, 0 when unused (the
+                    capture buffer's freeze request joins it inside)
+i_res_vld     in    parse result valid (PRS to RSV), capture trigger
+i_res         in    ``parse_result_t``
+i_cap_tap     in    ``cap_tap_t`` of BM: cell word taken (``wvld``, ``wfirst``) and join
+                    (``joined``, descriptor, counted length, error and exhaustion marks)
+i_cap_data    in    the cell word, CFG.CORE_W bits
+o_irq_capture out   IRQ_OBS_CAPTURE event pulse
+i_trc         in    ``trc_bus_t``: the packet-trace taps of the stages (chapter "Packet
+                    tracer")
+o_irq_trace   out   IRQ_OBS_TRACE event pulse
 i_init_done   in    every unit's init sweep done (the top's AND); watermarks start with it
 i_ta_req      in    ``ta_req_t`` from CTL
 o_ta_rsp      out   ``ta_rsp_t``, zero outside its one-cycle pulse
@@ -316,10 +600,10 @@ S0    slot selection (access, event, drain of a deferred event, or background co
 S1    RAM data; forwarding of the entry written in the previous cycle; increments: the
       event's packets and bytes plus the entry's deferred event if the operation takes it,
       and the snapshot increment (the deferred event only if it is old)
-S2    low 32-bit halves of the new value and of the snapshot value, carries registered;
-      snapshot RAM read of a snapshot access
+S2    low 32-bit halves of the new value and of the snapshot value, carries registered
 S3    high 32-bit halves + carry; write back (zero for a clear); snapshot RAM write of an
-      entry copied; access result registered
+      entry copied; access result registered, or the snapshot RAM read of a snapshot access
+      of an entry no longer flagged (the RAM's read register holds the result)
 ===== ===================================================================================
 
 Access latency without events, in core cycles from the request pulse (cycle 0): cycle 1 the
@@ -340,7 +624,7 @@ TBL_OBS_PORT_CNT     24 + 9 = 33 cycles     24 + 5 = 29 cycles
 TBL_OBS_Q_CNT        24 + 72 = 96 cycles    24 + 20 = 44 cycles
 TBL_OBS_DROP_CNT     24 + 64 = 88 cycles    24 + 64 = 88 cycles
 TBL_OBS_MC_CNT       24 + 72 = 96 cycles    24 + 20 = 44 cycles
-TBL_OBS_MC_DROP  24 + 32 = 56 cycles    24 + 32 = 56 cycles
+TBL_OBS_MC_DROP      24 + 32 = 56 cycles    24 + 32 = 56 cycles
 TBL_OBS_EM_CNT       24 + 8 = 32 cycles     24 + 8 = 32 cycles
 TBL_OBS_HIST         24 + 576 = 600 cycles  24 + 160 = 184 cycles
 ==================== ====================== ======================
@@ -396,9 +680,10 @@ Hazards and how they are resolved
   pipeline's forwarding, so the first later operation on an entry sees them in its base.
 * Snapshot and deferred events: ``def_old`` (above); a deferral in the snapshot cycle itself
   is marked old, one later is not.
-* Snapshot RAM read against its write: a snapshot access reads the snapshot RAM in S2; the
-  only write it can miss is that of the operation one ahead (in S3 in the same cycle), which
-  is forwarded. Writes of operations further ahead are in the RAM.
+* Snapshot RAM read against its write: a snapshot access reads the snapshot RAM in its own
+  S3. The operations ahead of it wrote in earlier cycles, and the access itself writes no
+  snapshot word (its entry is no longer flagged), so the word read is never one written in
+  the cycle of the read: no forwarding.
 * Two drop sources in one cycle: separate banks, summed at read.
 * A new request while one is in progress replaces it; results of the old one carry the old
   tag and are not collected.
@@ -433,8 +718,20 @@ Known limitations
   have not been synthesized or timed.
 * An event with an index outside its bank is not counted (asserted, never expected).
 * Counter width: 64 bits; they wrap after 2^64.
-* Not in this part of the unit: capture buffer (and its counter freeze, through
-  ``i_snap_req``), packet tracer.
+* Capture buffer: on Lab-min, a matching frame that finds none of the 8 spare slots free is
+  not recorded; it is counted in NOREC_SLOT. Slots are held to the join only by frames whose
+  parse-side fields match, so this needs many such frames waiting for a join that waits
+  (a trigger with few fields, replicator back-pressure). On Edge-switch the 32 spare slots
+  cover every frame that can be in flight. A change of EN, WORD_EN or a parse-side trigger
+  field while frames are in flight can also leave a matching frame without its slot.
+* Capture buffer: the drop reason of the trigger and record is the one known at BM's join;
+  a frame dropped later (admission, no descriptor, replicator) matches DROP_NONE.
+* Capture buffer: the spare slots cost byte RAM (Lab-min 24 slots for 16 entries, Edge-switch
+  288 for 256): the bytes must be written before the frame is known to match, because a short
+  frame's words pass BM before its descriptor.
+* Capture buffer: the trigger compares (P1, up to 404 masked bits per word in one cycle) and
+  the J1 commit path have not been synthesized or timed.
+* The packet tracer is described in its own chapter.
 
 What was run
 ------------
@@ -468,7 +765,10 @@ On the RTL of this chapter (Verilator 5.052, random initial state, assertions on
   no error. Three faults planted one at a time in copies of the RTL (deliberate test faults:
   the old deferred event left out of the snapshot value, the snapshot RAM forwarding
   removed, the copy-pending flags not set by a request) were each found by the snapshot
-  test (the second on one of two seeds only).
+  test (the second on one of two seeds only). The snapshot RAM is now read in S3, where
+  nothing is forwarded; a copy with that read moved back to S2 without forwarding (a
+  deliberate test fault) passed both Lab-min snapshot runs (``snapshot``, ``snapshot2``),
+  so the S3 read's ordering rests on the reasoning above, not on a test.
 * The top-level test ``driver`` (``make test TB=top``, run ``driver``, chapter "Registers")
   reads every port, queue and drop counter, the snapshot, the histogram bins and the
   watermarks of Lab-min through the C driver, against the reference model: passes. On
@@ -491,3 +791,36 @@ On the RTL of this chapter (Verilator 5.052, random initial state, assertions on
   (strict), no assertion failed.
 * Not run: formal proofs, coverage, synthesis and timing of the new logic (the second adder
   pair in S2, the flag look-ups in S0, the 36-input arbiter of the ingress counting slots).
+
+Capture buffer, what was run (Verilator 5.052, assertions on):
+
+* Lint: Verilator ``--lint-only -Wall`` with ``lint/verilator.vlt`` and slang on
+  ``ita_esw_edge`` and ``ita_esw_lab``: clean; Verible's format check on the capture files
+  (``ita_obs_cap*.sv``, ``ita_obs_pkg.sv``): clean. ``make elab`` (both configurations):
+  passes.
+* The unit bench (``make test TB=obs``, both configurations): every run passes, among them
+  its capture runs ``cap`` and ``cap2``, written from this section, with the bench's own
+  model (their header lists what they do not cover: frames without a free slot,
+  trigger changes while frames are in flight, MATCHED after STOPPED).
+* Top-level runs with the capture buffer in the design: Lab-min ``random_unicast``,
+  ``counters``, ``routed``, ``mc_random`` and Edge-switch ``random_unicast`` and
+  ``counters`` (``make test TB=top``, those runs): pass. No top-level test arms the capture buffer yet, so these show
+  only that the capture buffer and its tap change nothing else. The first Edge-switch run
+  found a power-up defect, since fixed: the record RAMs' enables were not gated by the reset,
+  and a random initial register value gave a read address out of range in the first cycle
+  (the RAM wrapper's assertion).
+* A development bench of ``ita_obs_cap`` alone (outside the project, not in the test suite):
+  synthetic frames with random lengths and fields, their parse results, cell words and joins
+  in frame order, four trigger words over every field kind and a mask-zero word, one-shot
+  and wrap, joins delayed up to 60 cycles so that more frames are in flight than spare slots;
+  checked against its own model: MATCHED, WRITTEN + NOREC_FULL + NOREC_SLOT = MATCHED, every
+  entry's metadata and bytes by its SEQ, the entry order of one-shot and wrap mode, the cycle
+  of the freeze request, CLEAR; both configurations, seeds 1 to 5, 80 runs, no error. Three faults
+  planted one at a time in copies of the RTL (deliberate test faults: the old slot of a
+  commit not returned, VALID ignored at a read, the STOPPED condition removed from the
+  commit) were each found: the first by the bytes, the second by a read after CLEAR, the
+  third by an assertion (``a_no_commit_stopped``) in 12 of 24 runs (seeds 1 to 6; the slot of
+  a frame checked after STOPPED is returned early, so only frames in flight at the stop reach
+  the commit).
+* Not run: synthesis and timing of the capture logic, coverage, formal proofs, the other
+  Edge-switch top-level runs.

@@ -251,7 +251,10 @@ Table                Id   Index                             Data
 ==================== ==== ================================= ================================
 TBL_OBS_PORT_CNT     0x90 ``{snap[16], dir[4], port[3:0]}``; bits 63:0 packets,
                           dir 0 rx, 1 tx; port 0 to         bits 127:64 bytes
-                          CFG.NPORTS (the CPU port)
+                          CFG.NPORTS (the CPU port); tx:
+                          frames sent whole (aborted ones
+                          in TBL_OBS_DROP_CNT, reasons
+                          DROP_TX_ABORT_RESET, _BAD)
 TBL_OBS_Q_CNT        0x91 ``{snap[16], kind[8:7],           as above
                           qid[6:0]}``; kind 0 enqueue, 1
                           dequeue, 2 drop; qid = port *
@@ -261,7 +264,7 @@ TBL_OBS_DROP_CNT     0x92 ``{snap[16], reason[4:0]}``       as above
 TBL_OBS_MC_CNT       0x93 ``{snap[16], kind[8:7],           as above
                           qid[6:0]}``; kind 0 copy
                           enqueued, 1 copy dropped
-TBL_OBS_MC_DROP  0x94 ``{snap[16], reason[4:0]}``       as above
+TBL_OBS_MC_DROP      0x94 ``{snap[16], reason[4:0]}``       as above
 TBL_OBS_EM_CNT       0x95 ``{snap[16], event[2:0]}``        bits 63:0 events
                           (ita_pkg ``em_evt_e``)
 TBL_OBS_HIST         0x96 ``{snap[16], qid[9:3],            bits 63:0 dequeues in the bin
@@ -272,6 +275,19 @@ TBL_OBS_WM           0x97 ``{buf[7], qid[6:0]}``; buf 1:    bits 15:0 highest oc
 TBL_OBS_CTRL         0x98 ``entry[2:0]``; 0 snapshot        entry 0: bit 0 COPY_BUSY, bits
                           (a write requests one), 1 to 7    15:8 COUNT, bits 63:32 TS;
                           histogram edges E0 to E6          entries 1 to 7: bits 31:0 edge
+TBL_OBS_CAP_CFG      0x99 ``entry[5:0]``; 0 control, 1      entry 0: bit 0 EN, bit 1 WRAP,
+                          status, 2 capacities, 16 + 8w +   bit 2 FREEZE, bits 7:4 WORD_EN,
+                          p trigger word w part p           bit 8 CLEAR (write); entry 1:
+                                                            WPTR, WRAPPED, STOPPED,
+                                                            TRIGGERED, ARMED, WRITTEN,
+                                                            MATCHED, NOREC_FULL, NOREC_SLOT
+                                                            (chapter "Observability unit",
+                                                            capture buffer)
+TBL_OBS_CAP_META     0x9A entry, below ``CFG.CAPTURE``      record metadata: TS, TRACE_ID,
+                                                            SEQ, SRC_PORT, LEN, CAP_LEN,
+                                                            decision, WORDS, VALID; read only
+TBL_OBS_CAP_BYTES    0x9B ``{entry, chunk[2:0]}``           bytes 16 chunk to 16 chunk + 15
+                                                            of the record; read only
 TBL_OBS_TRC_CTRL     0x9C ``entry[1:0]``; 0 control, 1      entry 0: bit 0 EN, bit 1 WRAP,
                           status, 2 count                   bit 8 CLR (write); entry 1:
                                                             WPTR, WRAPPED, FULL, WRITTEN,
@@ -286,8 +302,8 @@ TBL_OBS_TRC_REC      0x9D slot, below                       one trace record: DA
 The counter tables (0x90 to 0x96) are read only (a write is answered with the error flag, so
 ``SLVERR``), an index outside the layout or range is answered with the error flag, and CLR
 reads and clears the entry atomically (refused on a snapshot read). TBL_OBS_WM takes CLR as
-"set the highest occupancy to the occupancy now". Table ids 0x99 to 0x9B and 0x9E to 0x9F are
-reserved for the capture buffer of the same unit; 0x9C and 0x9D are the packet tracer's.
+"set the highest occupancy to the occupancy now". Table ids 0x99 to 0x9B are the capture
+buffer's, 0x9C and 0x9D the packet tracer's; 0x9E and 0x9F are reserved for the same unit.
 
 Interrupts
 ----------

@@ -5,8 +5,9 @@
 // (the drop table entry is their sum), replicator copies, copy drops per queue and per
 // reason, exact-match maintenance, and the latency histogram (ita_obs_hist: one event per
 // dequeue, bin by the programmable edges). Watermarks per queue and of the buffer
-// (ita_obs_wm). A snapshot request (a write of TBL_OBS_CTRL entry 0, or i_snap_req) reaches
-// every bank in one cycle; snapshot reads are counter-table reads with index bit SNAP.
+// (ita_obs_wm). A snapshot request (a write of TBL_OBS_CTRL entry 0, i_snap_req, or the
+// freeze of the capture buffer ita_obs_cap) reaches every bank in one cycle; snapshot reads
+// are counter-table reads with index bit SNAP.
 // Table access: a request for an owned table is checked (else err in the cycle after the
 // request); a counter access goes to its bank (both drop banks for the drop table), which
 // serves it in a slot without an event or claims one after CLAIM_WAIT cycles; the bank
@@ -25,25 +26,35 @@ module ita_obs
     parameter  cfg_t        CFG = CFG_EDGE,
     localparam int unsigned NQ  = total_queues(CFG)
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Event bus from the units
-    input  evt_bus_t          i_evt,
+    input  evt_bus_t                       i_evt,
     // Timestamp and dequeue responses (latency histogram)
-    input  ts_t               i_ts,
-    input  deq_rsp_t          i_deq_rsp,
+    input  ts_t                            i_ts,
+    input  deq_rsp_t                       i_deq_rsp,
     // Occupancy in cells per global queue and of the whole buffer (watermarks)
-    input  occ_t     [NQ-1:0] i_q_cells,
-    input  occ_t              i_buf_used,
-    // Snapshot request pulse (capture buffer)
-    input  logic              i_snap_req,
+    input  occ_t          [        NQ-1:0] i_q_cells,
+    input  occ_t                           i_buf_used,
+    // Snapshot request pulse (from outside the unit; the capture buffer's is internal)
+    input  logic                           i_snap_req,
+    // Capture buffer: parse results (PRS to RSV), capture tap of the buffer manager, and its
+    // IRQ_OBS_CAPTURE pulse
+    input  logic                           i_res_vld,
+    input  parse_result_t                  i_res,
+    input  cap_tap_t                       i_cap_tap,
+    input  logic          [CFG.CORE_W-1:0] i_cap_data,
+    output logic                           o_irq_capture,
+    // Packet-trace taps of the stages, and the tracer's IRQ_OBS_TRACE pulse
+    input  trc_bus_t                       i_trc,
+    output logic                           o_irq_trace,
     // Every unit's init sweep done (the watermarks start with it)
-    input  logic              i_init_done,
+    input  logic                           i_init_done,
     // Table-access bus
-    input  ta_req_t           i_ta_req,
-    output ta_rsp_t           o_ta_rsp,
+    input  ta_req_t                        i_ta_req,
+    output ta_rsp_t                        o_ta_rsp,
     // Init sweep finished
-    output logic              o_init_done
+    output logic                           o_init_done
 );
 
   localparam int unsigned NPORTS_ALL = all_ports(CFG);
@@ -195,13 +206,15 @@ module ita_obs
   // -----------------------------------------------------------------------------------------
   // Control table: snapshot request and status, histogram bin edges
   // -----------------------------------------------------------------------------------------
-  logic                    snap_go_r;  // the snapshot cycle (to every bank)
-  logic [SNAP_COUNT_W-1:0] snap_cnt_r;
-  ts_t                     snap_ts_r;
-  ts_t  [  HIST_EDGES-1:0] edge_r;
-  logic [   NUM_BANKS-1:0] bank_busy;
-  logic [  CTRL_IDX_W-1:0] ctrl_idx;
-  logic                    ctrl_wr;
+  logic                       snap_go_r;  // the snapshot cycle (to every bank)
+  logic                       cap_snap_req;  // counter freeze of the capture buffer
+  ta_rsp_t                    cap_ta_rsp;
+  logic    [SNAP_COUNT_W-1:0] snap_cnt_r;
+  ts_t                        snap_ts_r;
+  ts_t     [  HIST_EDGES-1:0] edge_r;
+  logic    [   NUM_BANKS-1:0] bank_busy;
+  logic    [  CTRL_IDX_W-1:0] ctrl_idx;
+  logic                       ctrl_wr;
 
   assign ctrl_idx = i_ta_req.index[CTRL_IDX_W-1:0];
   assign ctrl_wr  = fix_req && own_ctrl && i_ta_req.wr;
@@ -213,7 +226,8 @@ module ita_obs
       snap_ts_r  <= '0;
       for (int unsigned e = 0; e < HIST_EDGES; e++) edge_r[e] <= hist_edge_reset(e);
     end else begin
-      snap_go_r <= !sweep_r && (i_snap_req || (ctrl_wr && (ctrl_idx == CTRL_IDX_W'(CTRL_SNAP))));
+      snap_go_r <= !sweep_r && (i_snap_req || cap_snap_req ||
+          (ctrl_wr && (ctrl_idx == CTRL_IDX_W'(CTRL_SNAP))));
       if (snap_go_r) begin
         snap_cnt_r <= snap_cnt_r + SNAP_COUNT_W'(1);
         snap_ts_r  <= i_ts;
@@ -526,7 +540,45 @@ module ita_obs
     end
   end
 
-  assign o_ta_rsp = rsp_r;
+  // -----------------------------------------------------------------------------------------
+  // Packet tracer (chapter "Packet tracer"): owns TBL_OBS_TRC_CTRL and TBL_OBS_TRC_REC, which
+  // the decode above does not claim. CTL has one access outstanding; an answer of the tracer
+  // in the cycle of a late counter answer (of an access CTL gave up) wins.
+  // -----------------------------------------------------------------------------------------
+  ta_rsp_t trc_rsp;
+
+  ita_obs_trace #(
+      .CFG(CFG)
+  ) u_trace (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ts       (i_ts),
+      .i_trc      (i_trc),
+      .i_ta_req   (i_ta_req),
+      .o_ta_rsp   (trc_rsp),
+      .o_irq_trace(o_irq_trace)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Capture buffer (chapter section "Capture buffer"): owns TBL_OBS_CAP_CFG, _META and
+  // _BYTES, which the decode above does not claim, and answers them itself.
+  // -----------------------------------------------------------------------------------------
+  ita_obs_cap #(
+      .CFG(CFG)
+  ) u_cap (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_res_vld (i_res_vld),
+      .i_res     (i_res),
+      .i_tap     (i_cap_tap),
+      .i_tap_data(i_cap_data),
+      .i_ta_req  (i_ta_req),
+      .o_ta_rsp  (cap_ta_rsp),
+      .o_snap_req(cap_snap_req),
+      .o_irq     (o_irq_capture)
+  );
+
+  assign o_ta_rsp = trc_rsp.vld ? trc_rsp : (cap_ta_rsp.vld ? cap_ta_rsp : rsp_r);
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -11,7 +11,9 @@
 // Snapshot: i_snap_req marks every entry pending (ita_obs_snap_copy); the first operation on
 // a pending entry writes its value as of the request cycle into the snapshot RAM (S3); a
 // background copy issues such operations in cycles nothing else wants. A snapshot access
-// (i_acc_snap) returns the entry's snapshot value.
+// (i_acc_snap) returns the entry's snapshot value: the one it computes itself when the entry
+// is still pending, else the snapshot RAM word, read in S3 (every earlier write of that word
+// is then done) and returned from the RAM's read register.
 // Latency: access issue (i_acc_go) to o_acc_done: 4 cycles.
 // Init: while i_sweep is high the bank writes zero at i_sweep_addr (both RAMs).
 // Handshakes: i_acc_go only while o_acc_ready (asserted); o_acc_done is a one-cycle pulse;
@@ -420,7 +422,7 @@ module ita_obs_cnt_bank
   assign ram_re = s0.vld && i_rst_n;
   assign def_re = s0.vld && s0.def && i_rst_n;
   assign def_we = defer && i_rst_n;
-  assign snp_re = s2_r.vld && s2_r.sr && i_rst_n;
+  assign snp_re = s3_r.vld && s3_r.sr && !s3_r.snap && i_rst_n;
 
   always_comb begin : p_ram_wr
     if (i_sweep) begin
@@ -461,15 +463,17 @@ module ita_obs_cnt_bank
     assign unused_hi = ^{ram_wdata.bytes, snp_wdata.bytes};
   end
 
-  // Snapshot values: written by the first operation on each pending entry, read by a
-  // snapshot access in S2 (the write of the operation one ahead is forwarded, below).
+  // Snapshot values: written by the first operation on each pending entry in its S3, read by
+  // a snapshot access of an entry no longer pending in its own S3. An operation ahead of the
+  // access wrote in an earlier cycle, and the access itself writes no snapshot, so the word
+  // read is never one written in the cycle of the read: no forwarding.
   ita_ram_1r1w #(
       .W(RAM_W),
       .D(DEPTH)
   ) u_snp_ram (
       .i_clk  (i_clk),
       .i_re   (snp_re),
-      .i_raddr(s2_r.idx),
+      .i_raddr(s3_r.idx),
       .o_rdata(snp_rdata),
       .i_we   (snp_we),
       .i_waddr(snp_waddr),
@@ -553,18 +557,6 @@ module ita_obs_cnt_bank
     end
   end
 
-  // Snapshot read forwarding: the operation one ahead writes its snapshot value in the cycle
-  // of this operation's read in S2 (the RAM returns the old word then).
-  logic     snp_fwd_r;
-  obs_cnt_t snp_fwd_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (s2_r.vld) begin
-      snp_fwd_r      <= s3_r.vld && s3_r.snap && (s3_r.idx == s2_r.idx);
-      snp_fwd_data_r <= s3_sval;
-    end
-  end
-
   // -----------------------------------------------------------------------------------------
   // S3: high halves with the carry; the operation one ahead has just been written.
   // -----------------------------------------------------------------------------------------
@@ -605,23 +597,18 @@ module ita_obs_cnt_bank
 
   // -----------------------------------------------------------------------------------------
   // Access result: the live value, or for a snapshot read the value computed in this pass
-  // (entry still pending) or the snapshot RAM word with the forwarded write.
+  // (entry still pending) or the snapshot RAM word, which the RAM's read register holds in
+  // the done cycle (done_ram_r selects it).
   // -----------------------------------------------------------------------------------------
   logic                    done_r;
   logic                    done_nxt;
   logic     [TA_TAG_W-1:0] done_tag_r;
+  logic                    done_ram_r;
   obs_cnt_t                done_data_r;
-  obs_cnt_t                snp_word;
   obs_cnt_t                acc_val;
 
   assign done_nxt = s3_r.vld && s3_r.acc;
-
-  always_comb begin : p_acc_val
-    snp_word = snp_fwd_r ? snp_fwd_data_r : obs_cnt_t'(snp_rdata);
-    if (!s3_r.sr) acc_val = s3_val;
-    else if (s3_r.snap) acc_val = s3_sval;
-    else acc_val = snp_word;
-  end
+  assign acc_val  = s3_r.sr ? s3_sval : s3_val;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -634,13 +621,14 @@ module ita_obs_cnt_bank
   always_ff @(posedge i_clk) begin
     if (done_nxt) begin
       done_tag_r  <= s3_r.tag;
+      done_ram_r  <= s3_r.sr && !s3_r.snap;
       done_data_r <= acc_val;
     end
   end
 
   assign o_acc_done = done_r;
   assign o_acc_tag  = done_tag_r;
-  assign o_acc_data = done_data_r;
+  assign o_acc_data = done_ram_r ? obs_cnt_t'(snp_rdata) : done_data_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -14,7 +14,8 @@
 //   TBL_OBS_WM           {buffer[7], queue id[6:0]}            buffer 1: the whole buffer
 //   TBL_OBS_CTRL         {entry[2:0]}                          0 snapshot, 1..7 bin edges
 // The counter tables are read only: a write is answered with err. ta_req_t.clr reads and
-// clears (not with snap). The specification chapter "Observability unit" is the reference.
+// clears (not with snap). Capture buffer layouts at the end (TBL_OBS_CAP_CFG, _META, _BYTES).
+// The specification chapter "Observability unit" is the reference.
 package ita_obs_pkg;
 
   import ita_cfg_pkg::*;
@@ -131,14 +132,156 @@ package ita_obs_pkg;
     endcase
   endfunction
 
-  // The histogram bank keeps only the 64-bit count.
+  // The histogram and maintenance banks keep only the 64-bit count: their events carry no
+  // bytes, so their byte counts read zero without being stored.
   function automatic bit bank_has_bytes(int unsigned b);
-    return b != BANK_HIST;
+    return (b != BANK_HIST) && (b != BANK_EM);
   endfunction
 
   // Entries swept at init: the deepest bank.
   function automatic int unsigned sweep_depth(cfg_t c);
     return total_queues(c) * HIST_BINS;
   endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Capture buffer (specification, chapter "Observability unit", capture buffer)
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned CAP_REC_B = 128;  // bytes recorded of a frame, at most
+  localparam int unsigned CAP_CHUNK_B = 16;  // bytes of one TBL_OBS_CAP_BYTES entry
+  localparam int unsigned CAP_CHUNK_W = 3;  // chunk index bits: 8 chunks of a record
+  localparam int unsigned CAP_TRIG_MAX = 4;  // trigger words of the largest configuration
+  localparam int unsigned CAP_TS_CHK_W = 8;  // timestamp bits kept to check the join order
+  localparam int unsigned CAP_SAT_W = 16;  // saturating not-recorded counts
+  localparam int unsigned CAP_CNT_W = 32;  // records written, frames matched
+
+  // TBL_OBS_CAP_CFG entries (index entry[5:0]) and their fields
+  localparam int unsigned CAP_CFG_IDX_W = 6;
+  localparam int unsigned CAP_E_CTRL = 0;
+  localparam int unsigned CAP_E_STATUS = 1;
+  localparam int unsigned CAP_E_CAPS = 2;
+  localparam int unsigned CAP_E_TRIG = 16;  // 16 + 8 * word + part
+  localparam int unsigned CAP_PARTS = 8;
+  localparam int unsigned CAP_EN_BIT = 0;
+  localparam int unsigned CAP_WRAP_BIT = 1;
+  localparam int unsigned CAP_FREEZE_BIT = 2;
+  localparam int unsigned CAP_WEN_LSB = 4;
+  localparam int unsigned CAP_CLEAR_BIT = 8;
+
+  // Trigger word parts: value and mask of the small fields, the MAC addresses, IP source and
+  // IP destination.
+  typedef enum logic [2:0] {
+    CAP_P_SM_VAL  = 3'd0,
+    CAP_P_SM_MSK  = 3'd1,
+    CAP_P_MAC_VAL = 3'd2,
+    CAP_P_MAC_MSK = 3'd3,
+    CAP_P_IPS_VAL = 3'd4,
+    CAP_P_IPS_MSK = 3'd5,
+    CAP_P_IPD_VAL = 3'd6,
+    CAP_P_IPD_MSK = 3'd7
+  } cap_part_e;
+
+  // Small fields of a trigger word (parts 0 and 1, data bits 93:0): decision fields from the
+  // descriptor at the join, parse fields from the parse result.
+  typedef struct packed {
+    hdr_vec_t           present;   // 93:82 parse result
+    logic [15:0]        l4_dport;  // 81:66 parse result
+    logic [15:0]        l4_sport;  // 65:50 parse result
+    logic [7:0]         ip_proto;  // 49:42 parse result
+    vid_t               vid;       // 41:30 descriptor (ingress VLAN)
+    logic [3:0]         trap;      // 29:26 descriptor trap reason
+    logic [5:0]         drop;      // 25:20 drop reason at the join
+    logic [1:0]         action;    // 19:18 descriptor action
+    logic [GROUP_W-1:0] group;     // 17:8 descriptor group
+    port_t              dst_port;  // 7:4 descriptor destination port
+    port_t              src_port;  // 3:0 descriptor source port
+  } cap_small_t;
+  localparam int unsigned CAP_SMALL_W = $bits(cap_small_t);
+
+  // MAC part (parts 2 and 3, data bits 95:0)
+  typedef struct packed {
+    mac_t sa;  // 95:48
+    mac_t da;  // 47:0
+  } cap_mac_t;
+  localparam int unsigned CAP_MAC_W = $bits(cap_mac_t);
+
+  // One trigger word: value and mask of every field
+  typedef struct packed {
+    cap_small_t   sm_val;
+    cap_small_t   sm_msk;
+    cap_mac_t     mac_val;
+    cap_mac_t     mac_msk;
+    logic [127:0] ips_val;
+    logic [127:0] ips_msk;
+    logic [127:0] ipd_val;
+    logic [127:0] ipd_msk;
+  } cap_trig_t;
+
+  // Record metadata (TBL_OBS_CAP_META data, 128 bits)
+  typedef struct packed {
+    logic         valid;     // 127 the entry holds a record
+    logic [5:0]   zero;      // 126:121
+    logic         trace;     // 120
+    logic [3:0]   words;     // 119:116 trigger words that matched
+    trap_reason_e trap;      // 115:112
+    drop_reason_e drop;      // 111:106 drop reason at the join
+    group_t       group;     // 105:96
+    port_t        dst_port;  // 95:92
+    action_e      action;    // 91:90
+    logic [7:0]   cap_len;   // 89:82 bytes recorded
+    len_t         len;       // 81:68 descriptor length
+    port_t        src_port;  // 67:64
+    logic [15:0]  seq;       // 63:48 number among the matching frames since the last clear
+    trace_id_t    trace_id;  // 47:32
+    ts_t          ts;        // 31:0 ingress timestamp
+  } cap_meta_t;
+
+  // TBL_OBS_CAP_CFG entry 1 (status)
+  typedef struct packed {
+    logic [CAP_SAT_W-1:0] norec_slot;  // 127:112 matched without a slot
+    logic [CAP_SAT_W-1:0] norec_full;  // 111:96 matched while stopped
+    logic [CAP_CNT_W-1:0] matched;     // 95:64
+    logic [CAP_CNT_W-1:0] written;     // 63:32
+    logic [11:0]          zero;        // 31:20
+    logic                 armed;       // 19
+    logic                 triggered;   // 18
+    logic                 stopped;     // 17
+    logic                 wrapped;     // 16
+    logic [15:0]          wptr;        // 15:0
+  } cap_status_t;
+
+  // What the decision match of a joined frame needs of the join (registered tap).
+  typedef struct packed {
+    port_t        src_port;
+    port_t        dst_port;
+    group_t       group;
+    action_e      action;
+    drop_reason_e drop;      // the join's drop reason (precedence of the buffer manager)
+    trap_reason_e trap;
+    vid_t         vid;
+    len_t         len;       // descriptor length
+    len_t         cnt_len;   // length counted from the words
+    ts_t          ts;
+    trace_id_t    trace_id;
+    logic         trace;
+  } cap_join_t;
+
+  // Trigger words and spare record slots per configuration: four words and DESC_CREDITS
+  // spare slots (every frame between the aligner and the join has one) on the larger
+  // configurations, two words and eight spare slots on the smallest.
+  // These functions read only the capture and core-width fields of the configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned cap_trig_words(cfg_t c);
+    return (c.CAPTURE >= 64) ? CAP_TRIG_MAX : 2;
+  endfunction
+
+  function automatic int unsigned cap_spare(cfg_t c);
+    return (c.CAPTURE >= 64) ? DESC_CREDITS : 8;
+  endfunction
+
+  // Core words of a record (the first CAP_REC_B bytes of a frame).
+  function automatic int unsigned cap_words(cfg_t c);
+    return CAP_REC_B / core_bytes(c);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage : ita_obs_pkg
