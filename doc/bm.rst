@@ -307,6 +307,12 @@ Interfaces
      - out
      - 1
      - interrupt event pulses (``IRQ_BM_EXHAUSTED``, ``IRQ_BM_NO_PD``)
+   * - ``o_cap_tap``, ``o_cap_data``
+     - out
+     - ``cap_tap_t``, CFG.CORE_W
+     - capture tap, wires only: each cell word as the writer takes it from the aligner
+       (``wvld``, ``wfirst``, the word) and each join with its descriptor, counted length,
+       error and exhaustion marks (chapter "Observability unit", capture buffer)
    * - ``o_init_done``
      - out
      - 1
@@ -650,7 +656,20 @@ Known limitations
   the dequeues up to the cycle before; cells written in those cycles by frames still being
   written are not in it (write first, admit at the end).
 * More live multicast frames than the release reserve (Edge-switch 1,024, Lab-min 64) make
-  the join wait: a port that holds many copies (paused, or slow) can hold up the input.
+  the join wait: a port that holds many copies (paused, or slow) can hold up the input of
+  every port. The top-level run ``route_change`` of the Edge-switch shows it (copies queued
+  for the CPU port fill the reserve, the join holds, the ingress overflows); it stays in the
+  suite as a known failure. Not fixed in this release: the reserve is not sized to the
+  multicast frames the buffer can hold, and a multicast frame is not dropped when the
+  reserve is full.
+* Defect, Lab-min: the second to fourth word of a cell must be written to the cell's bank,
+  and a cell read of that bank goes first; with reads in about half the cycles the writer
+  takes about 0.8 words per cycle, below the architecture's budget of one cell write and one
+  cell read per cycle (the Edge-switch, where a cell is one core word, is not affected). The
+  top-level run ``incast`` of Lab-min shows it (ingress overflow) and stays in the suite as
+  a known failure. The fix planned: Lab-min banks as four 128-bit RAMs side by side, a
+  cell's words collected in the writer and written in one access to the bank the read does
+  not use.
 * No table access reads the reference RAM.
 
 Verification status

@@ -413,8 +413,8 @@ one read port in the core clock); the sizes follow from ``ita_cfg_pkg`` (``ING_R
      - 42 b x 64
      - one write per frame; one read per frame
    * - drop event FIFO (``ing_ev_t``)
-     - 20 b x 16
-     - 20 b x 16
+     - 20 b x 8
+     - 20 b x 8
      - one write per dropped frame; one read per cycle over all sources
    * - row prefetch register (flops)
      - 512 b
@@ -465,7 +465,7 @@ Hazards and their resolution
 Drop events
 -----------
 
-Each source writes at most one event per frame, at the frame's last beat, into its 16-entry
+Each source writes at most one event per frame, at the frame's last beat, into its 8-entry
 event FIFO (``ita_async_fifo`` ``PKT=0``). The core side (``ita_ing_evt``) reads every FIFO
 in every cycle in which it holds an event and adds the event into a counting slot of its
 source and reason (one slot per source and ingress drop reason: DROP_RUNT,
@@ -476,8 +476,10 @@ unit", "Event path and its bound"):
 
 * A source writes at most one event per cycle of its own clock (390.625 or 200 MHz), slower
   than the core clock, and its FIFO is read every core cycle, so it holds at most the events
-  of one pointer round trip (at most 7 of 16); no event finds it full (asserted in
+  of one pointer round trip (at most 7 of 8); no event finds it full (asserted in
   ``ita_ing_port``), whatever the drop rate, one-beat runts with tvalid held high included.
+  The margin is one entry; the storm of one-beat runts of the aggregator bench (``make test
+  TB=ing``, run ``tbl``, both configurations) loses no event at 8 entries.
 * A non-empty slot is sent within NSLOT - 1 grants (NSLOT = 4 x the sources: 36 on
   Edge-switch, 20 on Lab-min) and holds at most NSLOT events, within the bulk event's 7-bit
   packet and 21-bit byte fields (asserted; checked at elaboration).

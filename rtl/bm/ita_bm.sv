@@ -62,6 +62,12 @@ module ita_bm
     // Interrupt event pulses
     output logic                                 o_irq_exhausted,
     output logic                                 o_irq_no_pd,
+    // Capture tap: realigned cell words and joins (observability unit's capture buffer)
+    output cap_tap_t                             o_cap_tap,
+    output logic         [       CFG.CORE_W-1:0] o_cap_data,
+    // Packet-trace taps: the decision on a traced frame (BM), each copy's outcome (MCR)
+    output trc_tap_t                             o_trc_bm,
+    output trc_tap_t                             o_trc_mcr,
     // Init sweep done
     output logic                                 o_init_done
 );
@@ -249,6 +255,10 @@ module ita_bm
   // Events
   cnt_evt_t                                 adm_drop;
   cnt_evt_t                                 adm_qdrop;
+  // Packet-trace records of the join and of the enqueue stage (taps below)
+  trc_tap_t                                 adm_trc;
+  trc_tap_t                                 enq_trc_u;
+  trc_tap_t                                 enq_trc_m;
   cnt_evt_t                                 enq_drop;
   cnt_evt_t                                 enq_qdrop;
   cnt_evt_t                                 bm_drop;
@@ -553,12 +563,28 @@ module ita_bm
       .o_wq_push      (adm_wq_push),
       .o_wq           (adm_wq),
       .i_drop_block   (drop_block),
+      .o_trc          (adm_trc),
       .o_evt_drop     (adm_drop),
       .o_evt_qdrop    (adm_qdrop),
       .o_irq_exhausted(o_irq_exhausted)
   );
 
   assign handoff = o_mc_frm.vld && i_mc_frm_rdy;
+
+  // Capture tap: the cell words as the writer takes them and the join with its pair, wires
+  // only (the capture buffer registers them).
+  always_comb begin : p_cap_tap
+    o_cap_tap           = '0;
+    o_cap_tap.wvld      = cw_vld && cw_take;
+    o_cap_tap.wfirst    = cw_first;
+    o_cap_tap.joined    = rec_pop;
+    o_cap_tap.desc      = desc_head;
+    o_cap_tap.len       = rec_head.info.len;
+    o_cap_tap.err       = rec_head.info.err;
+    o_cap_tap.err_trunc = rec_head.info.err_trunc;
+    o_cap_tap.exhausted = rec_head.exhausted;
+  end
+  assign o_cap_data = cw_data;
 
   ita_bm_enq #(
       .CFG(CFG)
@@ -588,10 +614,56 @@ module ita_bm
       .i_fin_count  (fin_count),
       .o_fin_push   (fin_push),
       .o_fin        (fin),
+      .o_trc_u      (enq_trc_u),
+      .o_trc_m      (enq_trc_m),
       .o_evt_drop   (enq_drop),
       .o_evt_qdrop  (enq_qdrop),
       .o_irq_no_pd  (o_irq_no_pd)
   );
+
+  // ---------------------------------------------------------------------------------------
+  // Packet-trace taps. The join's record (a drop there, or the hand-over to the replicator)
+  // is delayed two cycles into the slot in which the enqueue stage would decide the same
+  // frame had it been unicast (a request taken in cycle g is decided in g + 2): the join takes
+  // one frame per cycle, so the two records never meet. Both taps registered once.
+  // ---------------------------------------------------------------------------------------
+  trc_tap_t adm_trc_d1_r;
+  trc_tap_t adm_trc_d2_r;
+  trc_tap_t trc_bm_r;
+  trc_tap_t trc_mcr_r;
+  logic     adm_trc_d1_vld_r;
+  logic     adm_trc_d2_vld_r;
+  logic     trc_bm_vld_r;
+  logic     trc_mcr_vld_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_trc_d1_vld_r <= 1'b0;
+      adm_trc_d2_vld_r <= 1'b0;
+      trc_bm_vld_r     <= 1'b0;
+      trc_mcr_vld_r    <= 1'b0;
+    end else begin
+      adm_trc_d1_vld_r <= adm_trc.vld;
+      adm_trc_d2_vld_r <= adm_trc_d1_vld_r;
+      trc_bm_vld_r     <= adm_trc_d2_vld_r || enq_trc_u.vld;
+      trc_mcr_vld_r    <= enq_trc_m.vld;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adm_trc.vld) adm_trc_d1_r <= adm_trc;
+    if (adm_trc_d1_vld_r) adm_trc_d2_r <= adm_trc_d1_r;
+    if (enq_trc_u.vld) trc_bm_r <= enq_trc_u;
+    else if (adm_trc_d2_vld_r) trc_bm_r <= adm_trc_d2_r;
+    if (enq_trc_m.vld) trc_mcr_r <= enq_trc_m;
+  end
+
+  always_comb begin : p_trc_out
+    o_trc_bm      = trc_bm_r;
+    o_trc_bm.vld  = trc_bm_vld_r;
+    o_trc_mcr     = trc_mcr_r;
+    o_trc_mcr.vld = trc_mcr_vld_r;
+  end
 
   // The join drops only in cycles in which the enqueue stage does not (i_drop_block).
   assign wq_push = adm_wq_push || enq_wq_push;
@@ -793,6 +865,9 @@ module ita_bm
   // ---------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------
+  a_trc_bm_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(adm_trc_d2_vld_r && enq_trc_u.vld))
+  else $error("ita_bm: two packet-trace records of the buffer manager in one cycle");
   a_desc_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_desc_vld |-> (32'(desc_count) < DESC_CREDITS) || desc_pop)

@@ -48,6 +48,8 @@ module ita_bm_admit
     output logic      o_wq_push,
     output bm_walk_t  o_wq,
     input  logic      i_drop_block,    // the enqueue stage decides a unicast request now
+    // Packet-trace record of a traced frame dropped here or handed to the replicator
+    output trc_tap_t  o_trc,
     // Events
     output cnt_evt_t  o_evt_drop,
     output cnt_evt_t  o_evt_qdrop,
@@ -192,6 +194,22 @@ module ita_bm_admit
       evt_qdrop_r.idx   <= 8'(qid);
       evt_qdrop_r.bytes <= i_rec.info.len;
     end
+  end
+
+  // Packet-trace record (combinational; ita_bm delays it to the enqueue stage's decision
+  // slot of the same frame): a drop here ends the frame's trace.
+  always_comb begin : p_trc
+    trc_bm_t rec;
+    rec.admitted    = !drop;
+    rec.mcast       = !drop;
+    rec.drop_reason = reason;
+    rec.qid         = '0;
+    rec.head        = i_rec.head;
+    rec.ncells      = i_rec.ncells;
+    o_trc.vld       = go && desc.trace && (drop || is_mc);
+    o_trc.id        = desc.trace_id;
+    o_trc.last      = drop;
+    o_trc.data      = TRC_DATA_W'(rec);
   end
 
   assign o_evt_drop      = evt_drop_r;

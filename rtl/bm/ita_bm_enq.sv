@@ -56,6 +56,10 @@ module ita_bm_enq
     input  logic         [   $clog2(BM_FIN_D):0]      i_fin_count,
     output logic                                      o_fin_push,
     output bm_fin_t                                   o_fin,
+    // Packet-trace records of stage 2's decision (combinational): unicast frame (BM), copy
+    // request (MCR)
+    output trc_tap_t                                  o_trc_u,
+    output trc_tap_t                                  o_trc_m,
     // Events (unicast frames)
     output cnt_evt_t                                  o_evt_drop,
     output cnt_evt_t                                  o_evt_qdrop,
@@ -355,6 +359,38 @@ module ita_bm_enq
       qdrop_r.idx   <= CNT_IDX_W'(s2_r.qid);
       qdrop_r.bytes <= s2_r.pkt.len;
     end
+  end
+
+  // Packet-trace records of a traced frame or copy: the unicast frame's admission (its
+  // trace ends if dropped), each copy's outcome, and the frame without any copy (a none
+  // request with empty; a none request without it makes no record).
+  always_comb begin : p_trc
+    trc_bm_t  rec_u;
+    trc_mcr_t rec_m;
+    rec_u.admitted    = enq;
+    rec_u.mcast       = 1'b0;
+    rec_u.drop_reason = reason;
+    rec_u.qid         = s2_r.qid;
+    rec_u.head        = s2_r.pkt.head;
+    rec_u.ncells      = s2_r.pkt.ncells;
+    rec_m             = '0;
+    rec_m.enq         = enq;
+    rec_m.drop_reason = reason;
+    if (!s2_r.none) begin
+      rec_m.port        = s2_r.port;
+      rec_m.queue       = s2_r.qsel;
+      rec_m.vlan_op     = s2_r.pkt.rw.vlan_op;
+      rec_m.vlan_vid    = s2_r.pkt.rw.vlan_vid;
+      rec_m.trap_reason = s2_r.pkt.trap_reason;
+    end
+    o_trc_u.vld  = s2_r.vld && !s2_r.is_m && s2_r.pkt.trace;
+    o_trc_u.id   = s2_r.pkt.trace_id;
+    o_trc_u.last = !enq;
+    o_trc_u.data = TRC_DATA_W'(rec_u);
+    o_trc_m.vld  = s2_r.vld && s2_r.is_m && s2_r.pkt.trace && (!s2_r.none || s2_r.empty);
+    o_trc_m.id   = s2_r.pkt.trace_id;
+    o_trc_m.last = !enq;
+    o_trc_m.data = TRC_DATA_W'(rec_m);
   end
 
   assign o_enq       = enq_r;

@@ -58,6 +58,9 @@ module ita_ing
     input  logic                                           i_core_rdy,
     output logic          [CFG.CORE_W-1:0]                 o_core_data,
     output core_ctl_t                                      o_core_ctl,
+    // Packet-trace tap (aggregator stage): a traced frame's start on the core bus, or the
+    // drop of a traced inject frame
+    output trc_tap_t                                       o_trc,
     // Events and interrupt pulse
     output cnt_evt_t                                       o_evt_rx,
     output cnt_bulk_evt_t                                  o_evt_drop_ing,
@@ -102,6 +105,10 @@ module ita_ing
   logic     [NS-1:0]                 src_rx_en;
   logic     [NS-1:0]                 src_lost;
   logic     [NS-1:0]                 src_rst;
+  // The CPU source's drop events with their frames' inject fields (packet tracer)
+  logic                              cpu_ev_vld;
+  ing_inj_t                          cpu_ev_inj;
+  logic                              trc_hold_vld_r;
   logic     [NS-1:0]                 fq_push;
   logic     [NS-1:0]                 st_held;
   logic     [NS-1:0][          15:0] frames;
@@ -175,8 +182,9 @@ module ita_ing
         .o_st_rdata  (st),
         .i_st_rready (st_pop[NP]),
         .o_st_rlevel (slvl),
-        .o_ev_rvalid (ev_vld[NP]),
+        .o_ev_rvalid (cpu_ev_vld),
         .o_ev_rdata  (ev_data[NP]),
+        .o_ev_inj    (cpu_ev_inj),
         .i_ev_rready (ev_pop[NP]),
         .o_src_rst   (src_rst[NP])
     );
@@ -344,6 +352,72 @@ module ita_ing
       .o_irq_drop    (o_irq_drop)
   );
 
+  // -----------------------------------------------------------------------------------------
+  // Packet-trace tap (chapter "Packet tracer"), registered once: a traced frame's first word
+  // taken on the core bus, or the drop event of a traced inject frame (the CPU port is the
+  // only traced source). A drop record that meets a start record waits in the hold register;
+  // while it waits, a further traced drop event of the CPU source is not popped (its valid is
+  // masked), which the inject stream absorbs by back-pressure through its event FIFO, so no
+  // record is lost. A start record never waits.
+  // -----------------------------------------------------------------------------------------
+  trc_tap_t trc_sop;
+  trc_tap_t trc_drop;
+  trc_tap_t trc_hold_r;
+  trc_tap_t trc_r;
+  logic     trc_vld_r;
+
+  assign ev_vld[NP] = cpu_ev_vld && !(trc_hold_vld_r && cpu_ev_inj.trace);
+
+  always_comb begin : p_trc
+    trc_ing_t rec_s;
+    trc_ing_t rec_d;
+    rec_s.src_port    = o_core_ctl.meta.src_port;
+    rec_s.inj_mode    = o_core_ctl.meta.inj_mode;
+    rec_s.inj_port    = o_core_ctl.meta.inj_port;
+    rec_s.inj_queue   = o_core_ctl.meta.inj_queue;
+    rec_s.len         = o_core_ctl.meta.len;
+    rec_s.drop_reason = DROP_NONE;
+    rec_s.ts          = o_core_ctl.meta.ts[23:0];
+    trc_sop.vld       = o_core_vld && i_core_rdy && o_core_ctl.sop && o_core_ctl.meta.trace;
+    trc_sop.id        = o_core_ctl.meta.trace_id;
+    trc_sop.last      = 1'b0;
+    trc_sop.data      = TRC_DATA_W'(rec_s);
+    rec_d.src_port    = port_t'(NP);
+    rec_d.inj_mode    = cpu_ev_inj.mode;
+    rec_d.inj_port    = cpu_ev_inj.port;
+    rec_d.inj_queue   = cpu_ev_inj.tx_queue;
+    rec_d.len         = ev_data[NP].bytes;
+    rec_d.drop_reason = ev_data[NP].reason;
+    rec_d.ts          = '0;
+    trc_drop.vld      = ev_vld[NP] && ev_pop[NP] && cpu_ev_inj.trace;
+    trc_drop.id       = cpu_ev_inj.trace_id;
+    trc_drop.last     = 1'b1;
+    trc_drop.data     = TRC_DATA_W'(rec_d);
+  end
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n) begin
+      trc_vld_r      <= 1'b0;
+      trc_hold_vld_r <= 1'b0;
+    end else begin
+      trc_vld_r <= trc_sop.vld || trc_hold_vld_r || trc_drop.vld;
+      if (trc_sop.vld && trc_drop.vld) trc_hold_vld_r <= 1'b1;
+      else if (!trc_sop.vld) trc_hold_vld_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_core_clk) begin
+    if (trc_sop.vld && trc_drop.vld) trc_hold_r <= trc_drop;
+    if (trc_sop.vld) trc_r <= trc_sop;
+    else if (trc_hold_vld_r) trc_r <= trc_hold_r;
+    else if (trc_drop.vld) trc_r <= trc_drop;
+  end
+
+  always_comb begin : p_trc_out
+    o_trc     = trc_r;
+    o_trc.vld = trc_vld_r;
+  end
+
   // Frames waiting: status entries in the FIFOs and in the scheduler's head registers.
   for (genvar s = 0; s < NS; s++) begin : g_frames
     assign frames[s] = st_lvl[s] + 16'(st_held[s]);
@@ -365,6 +439,11 @@ module ita_ing
   // -----------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------
+  // A traced drop event is popped only with the hold register free.
+  a_trc_hold :
+  assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n)
+      !(trc_drop.vld && trc_hold_vld_r))
+  else $error("ita_ing: packet-trace drop record while one waits");
   a_row_pop_valid :
   assert property (@(posedge i_core_clk) disable iff (!i_core_rst_n) (pkt_pop & ~pkt_vld) == '0)
   else $error("ita_ing: packet FIFO popped while empty");

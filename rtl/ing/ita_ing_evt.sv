@@ -8,9 +8,11 @@
 // (idx = drop reason, pkts and bytes of the slot) and empties it; an event for that slot in
 // the same cycle starts it again. A source writes at most one event per cycle of its own
 // clock, slower than the core clock, so its FIFO never fills; a non-empty slot is sent
-// within NSLOT - 1 grants, so it holds at most NSLOT events (asserted below the bulk
-// event's widths, checked at elaboration). Specification chapter "Observability unit",
-// event path. o_irq_drop pulses with each bulk event.
+// within NSLOT - 1 grants, so it holds at most NSLOT events (asserted); a slot is as wide as
+// that bound needs, within the bulk event's widths (checked at elaboration). A source's
+// events go to one of its slots at a time, so each source has one adder, after a select of
+// the slot its event adds into. Specification chapter "Observability unit", event path.
+// o_irq_drop pulses with each bulk event.
 // Latency: an event is in its slot the cycle after its FIFO head is visible; a slot is sent
 // within NSLOT cycles, from a register.
 // Handshakes: FIFO valid/ready (every valid head is taken); the outputs are one-cycle pulses
@@ -39,6 +41,10 @@ module ita_ing_evt
   localparam int unsigned RW = $clog2(NR);
   localparam int unsigned NSLOT = NS * NR;
   localparam int unsigned SLW = $clog2(NSLOT);
+  // A slot holds at most NSLOT events of at most 2**LEN_W - 1 bytes each; NSLOT + 1 still
+  // fits the packet field, so a count past the bound shows in the assertion below.
+  localparam int unsigned SPW = $clog2(NSLOT + 2);
+  localparam int unsigned SBW = LEN_W + SPW;
   localparam drop_reason_e SLOT_REASON[NR] = '{
       DROP_RUNT,
       DROP_ING_OVERFLOW,
@@ -46,7 +52,7 @@ module ita_ing_evt
       DROP_INJECT_HEADER
   };
 
-  if (NSLOT >= (1 << BULK_PKT_W) || (LEN_W + $clog2(NSLOT + 1)) > BULK_BYTE_W) begin : g_param_error
+  if (SPW > BULK_PKT_W || SBW > BULK_BYTE_W) begin : g_param_error
     $error("ita_ing_evt: a counting slot can exceed the bulk event's packet or byte field");
   end
 
@@ -62,16 +68,16 @@ module ita_ing_evt
   // -----------------------------------------------------------------------------------------
   // Counting slots
   // -----------------------------------------------------------------------------------------
-  logic [NSLOT-1:0]                  slot_any;  // slot holds events
-  logic [NSLOT-1:0][ BULK_PKT_W-1:0] slot_pkts_r;
-  logic [NSLOT-1:0][BULK_BYTE_W-1:0] slot_bytes_r;
-  logic [NSLOT-1:0]                  slot_add;  // an event for this slot this cycle
-  logic [NSLOT-1:0]                  gnt;
+  logic [NSLOT-1:0]          slot_any;  // slot holds events
+  logic [NSLOT-1:0][SPW-1:0] slot_pkts_r;
+  logic [NSLOT-1:0][SBW-1:0] slot_bytes_r;
+  logic [NSLOT-1:0]          slot_add;  // an event for this slot this cycle
+  logic [NSLOT-1:0]          gnt;
   // The grant index is not used: the slot's data are selected by the one-hot grant.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  SLW-1:0]                  gnt_idx;
+  logic [  SLW-1:0]          gnt_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              gnt_vld;
+  logic                      gnt_vld;
 
   assign o_ev_pop = i_ev_vld;
 
@@ -82,19 +88,42 @@ module ita_ing_evt
     end
   end
 
-  for (genvar k = 0; k < NSLOT; k++) begin : g_slot
-    localparam int unsigned S = k / NR;
-    assign slot_any[k] = (slot_pkts_r[k] != '0);
+  for (genvar s = 0; s < NS; s++) begin : g_src
+    logic [ RW-1:0] sel;  // the slot this source's event adds into
+    logic [SPW-1:0] base_p;  // that slot as it stands, empty if it is granted this cycle
+    logic [SBW-1:0] base_b;
+    logic [SPW-1:0] sum_p;
+    logic [SBW-1:0] sum_b;
+
+    assign sel = slot_of(i_ev[s].reason);
+
+    always_comb begin : p_sum
+      base_p = slot_pkts_r[s*NR+int'(sel)];
+      base_b = slot_bytes_r[s*NR+int'(sel)];
+      if (gnt[s*NR+int'(sel)]) begin
+        base_p = '0;
+        base_b = '0;
+      end
+      sum_p = base_p + SPW'(1);
+      sum_b = base_b + SBW'(i_ev[s].bytes);
+    end
 
     // A granted slot is emptied; the event of the same cycle starts it again.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        slot_pkts_r[k]  <= '0;
-        slot_bytes_r[k] <= '0;
-      end else if (gnt[k] || slot_add[k]) begin
-        slot_pkts_r[k] <= (gnt[k] ? '0 : slot_pkts_r[k]) + BULK_PKT_W'(slot_add[k]);
-        slot_bytes_r[k] <= (gnt[k] ? '0 : slot_bytes_r[k]) +
-            (slot_add[k] ? BULK_BYTE_W'(i_ev[S].bytes) : '0);
+    for (genvar r = 0; r < NR; r++) begin : g_slot
+      localparam int unsigned K = s * NR + r;
+      assign slot_any[K] = (slot_pkts_r[K] != '0);
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          slot_pkts_r[K]  <= '0;
+          slot_bytes_r[K] <= '0;
+        end else if (slot_add[K]) begin
+          slot_pkts_r[K]  <= sum_p;
+          slot_bytes_r[K] <= sum_b;
+        end else if (gnt[K]) begin
+          slot_pkts_r[K]  <= '0;
+          slot_bytes_r[K] <= '0;
+        end
       end
     end
   end
@@ -126,9 +155,9 @@ module ita_ing_evt
   end
 
   // The granted slot's contents, selected by the one-hot grant (AND-OR, no index decode).
-  logic [  CNT_IDX_W-1:0] sel_idx;
-  logic [ BULK_PKT_W-1:0] sel_pkts;
-  logic [BULK_BYTE_W-1:0] sel_bytes;
+  logic [CNT_IDX_W-1:0] sel_idx;
+  logic [      SPW-1:0] sel_pkts;
+  logic [      SBW-1:0] sel_bytes;
 
   always_comb begin : p_sel
     sel_idx   = '0;
@@ -136,16 +165,16 @@ module ita_ing_evt
     sel_bytes = '0;
     for (int unsigned k = 0; k < NSLOT; k++) begin
       sel_idx   = sel_idx | ({CNT_IDX_W{gnt[k]}} & CNT_IDX_W'(SLOT_REASON[k&(NR-1)]));
-      sel_pkts  = sel_pkts | ({BULK_PKT_W{gnt[k]}} & slot_pkts_r[k]);
-      sel_bytes = sel_bytes | ({BULK_BYTE_W{gnt[k]}} & slot_bytes_r[k]);
+      sel_pkts  = sel_pkts | ({SPW{gnt[k]}} & slot_pkts_r[k]);
+      sel_bytes = sel_bytes | ({SBW{gnt[k]}} & slot_bytes_r[k]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (gnt_vld) begin
       evt_drop_r.idx   <= sel_idx;
-      evt_drop_r.pkts  <= sel_pkts;
-      evt_drop_r.bytes <= sel_bytes;
+      evt_drop_r.pkts  <= BULK_PKT_W'(sel_pkts);
+      evt_drop_r.bytes <= BULK_BYTE_W'(sel_bytes);
     end
   end
 

@@ -49,6 +49,7 @@ module ita_ing_inj
     // Core clock domain: drop event FIFO read side
     output logic                         o_ev_rvalid,
     output ing_ev_t                      o_ev_rdata,
+    output ing_inj_t                     o_ev_inj,      // the dropped frame's inject fields
     input  logic                         i_ev_rready,
     // Core clock domain: the CPU FIFOs are (or were just) in reset (synchronized level)
     output logic                         o_src_rst
@@ -259,15 +260,21 @@ module ita_ing_inj
       .o_rlevel (o_st_rlevel)
   );
 
+  // A drop event carries the frame's inject fields (trace flag and id for the packet
+  // tracer); a frame that ends on its header's first beat has them only in the decode.
+  ing_inj_t ev_inj;
+
+  assign ev_inj = (hb_r == HB_FIRST) ? inj_dec : inj_r;
+
   ita_async_fifo #(
-      .W  ($bits(ing_ev_t)),
+      .W  ($bits(ing_inj_t) + $bits(ing_ev_t)),
       .AW (EVT_AW),
       .PKT(1'b0)
   ) u_ev_fifo (
       .i_wclk   (i_ctrl_clk),
       .i_wrst_n (rst_n),
       .i_wvalid (ev_we),
-      .i_wdata  (ev_wdata),
+      .i_wdata  ({ev_inj, ev_wdata}),
       .o_wfull  (ev_full),
       .o_wfree  (ev_free),
       .i_wcommit(1'b0),
@@ -275,7 +282,7 @@ module ita_ing_inj
       .i_rclk   (i_core_clk),
       .i_rrst_n (i_core_rst_n),
       .o_rvalid (o_ev_rvalid),
-      .o_rdata  (o_ev_rdata),
+      .o_rdata  ({o_ev_inj, o_ev_rdata}),
       .i_rready (i_ev_rready),
       .o_rlevel (ev_level)
   );

@@ -8,9 +8,9 @@ package ita_ing_pkg;
   import ita_cfg_pkg::*;
   import ita_pkg::*;
 
-  // Drop events: entries of each source's event FIFO (see the specification, chapter
-  // "Ingress aggregator", drop events, for the sizing).
-  localparam int unsigned EVT_AW = 4;
+  // Drop events: entries of each source's event FIFO, 8 (see the specification, chapter
+  // "Ingress aggregator", drop events, for the sizing: at most 7 entries are in use).
+  localparam int unsigned EVT_AW = 3;
 
   // Frame queue between the scheduler and the row reader.
   localparam int unsigned FQ_DEPTH = 4;

@@ -49,6 +49,9 @@ module ita_rsv
     // Packet descriptors to the buffer manager
     output logic          o_desc_vld,
     output pkt_desc_t     o_desc,
+    // Packet-trace taps: the exact-match and prefix-match results of a traced frame
+    output trc_tap_t      o_trc_em,
+    output trc_tap_t      o_trc_lpm,
     // Interrupt event: a frame was trapped to the CPU port (pulse)
     output logic          o_irq_trap,
     // Init sweep finished
@@ -399,6 +402,62 @@ module ita_rsv
   assign o_desc_vld = desc_vld_r;
   assign o_irq_trap = irq_trap_r;
   assign o_desc     = desc_r;
+
+  // -----------------------------------------------------------------------------------------
+  // Packet-trace taps, registered once: the EM results with the record they are aligned to
+  // (stage EM_STAGE, only where lookups were made), the LPM result likewise (stage
+  // TBL_STAGE, only where a prefix lookup was made). The family is the one of stage 0.
+  // -----------------------------------------------------------------------------------------
+  trc_tap_t trc_em_r;
+  trc_tap_t trc_lpm_r;
+  trc_em_t  trc_em;
+  trc_lpm_t trc_lpm;
+  logic     trc_em_vld;
+  logic     trc_lpm_vld;
+
+  assign trc_em_vld  = em_vld && em_pkt.lkp && em_pkt.trace;
+  assign trc_lpm_vld = tbl_vld && tbl_pkt.lpm_lkp && tbl_pkt.trace;
+
+  always_comb begin : p_trc_rec
+    trc_em.dst_hit = i_em_dst.hit;
+    trc_em.dst_dest = i_em_dst.dest;
+    trc_em.dst_where = i_em_dst.where;
+    trc_em.dst_loc = i_em_dst.loc[13:0];
+    trc_em.src_hit = i_em_src.hit;
+    trc_em.src_dest = i_em_src.dest;
+    trc_em.src_where = i_em_src.where;
+    trc_em.src_loc = i_em_src.loc[13:0];
+    trc_lpm.family   = tbl_pkt.present[HDR_MPLS0] ? LPM_MPLS :
+        (tbl_pkt.present[HDR_IPV4] ? LPM_IPV4 : LPM_IPV6);
+    trc_lpm.hit = i_lpm_res.hit;
+    trc_lpm.nhop = i_lpm_res.nhop;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trc_em_r.vld  <= 1'b0;
+      trc_lpm_r.vld <= 1'b0;
+    end else begin
+      trc_em_r.vld  <= trc_em_vld;
+      trc_lpm_r.vld <= trc_lpm_vld;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trc_em_vld) begin
+      trc_em_r.id   <= em_pkt.trace_id;
+      trc_em_r.last <= 1'b0;
+      trc_em_r.data <= TRC_DATA_W'(trc_em);
+    end
+    if (trc_lpm_vld) begin
+      trc_lpm_r.id   <= tbl_pkt.trace_id;
+      trc_lpm_r.last <= 1'b0;
+      trc_lpm_r.data <= TRC_DATA_W'(trc_lpm);
+    end
+  end
+
+  assign o_trc_em  = trc_em_r;
+  assign o_trc_lpm = trc_lpm_r;
 
   // Parse-result fields for the editor and the observability unit, and the tag's drop
   // eligible bit, are not used by the resolver; group index bits above the configured groups

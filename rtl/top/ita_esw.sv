@@ -215,6 +215,11 @@ module ita_esw
   evt_bus_t                        evt;
   cnt_evt_t                        ped_evt_drop;
   logic                            ped_evt_drop_busy;
+  // Packet-trace taps, one per stage (indexed by trc_stage_e), into the tracer of OBS
+  trc_bus_t                        trc;
+  // Capture tap of BM (realigned cell words and joins) into the capture buffer of OBS
+  cap_tap_t                        cap_tap;
+  logic          [ CFG.CORE_W-1:0] cap_data;
   // Interrupt event pulses
   logic                            irq_ing_drop;
   logic                            irq_prs_malformed;
@@ -227,6 +232,8 @@ module ita_esw
   logic                            irq_em_learn_fail;
   logic                            irq_em_learn_ntf;
   logic                            irq_em_age_out;
+  logic                            irq_obs_trace;
+  logic                            irq_obs_capture;
 
   // -----------------------------------------------------------------------------------------
   // CTL: AXI4-Lite, register file, table access, interrupts
@@ -289,6 +296,8 @@ module ita_esw
     irq_evt[IRQ_EM_LEARN_FAIL] = irq_em_learn_fail;
     irq_evt[IRQ_EM_LEARN_NTF]  = irq_em_learn_ntf;
     irq_evt[IRQ_EM_AGE_OUT]    = irq_em_age_out;
+    irq_evt[IRQ_OBS_TRACE]     = irq_obs_trace;
+    irq_evt[IRQ_OBS_CAPTURE]   = irq_obs_capture;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -325,6 +334,7 @@ module ita_esw
       .o_core_ctl    (ing_ctl),
       .o_evt_rx      (evt.rx),
       .o_evt_drop_ing(evt.drop_ing),
+      .o_trc         (trc[TRC_ING]),
       .o_irq_drop    (irq_ing_drop)
   );
 
@@ -380,6 +390,8 @@ module ita_esw
       .o_ta_stall  (rsv_ta_stall),
       .o_desc_vld  (desc_vld),
       .o_desc      (desc),
+      .o_trc_em    (trc[TRC_EM]),
+      .o_trc_lpm   (trc[TRC_LPM]),
       .o_irq_trap  (irq_rsv_trap),
       .o_init_done (rsv_init_done)
   );
@@ -463,6 +475,10 @@ module ita_esw
       .o_evt_drop_ped_busy(ped_evt_drop_busy),
       .o_irq_exhausted    (irq_bm_exhausted),
       .o_irq_no_pd        (irq_bm_no_pd),
+      .o_cap_tap          (cap_tap),
+      .o_cap_data         (cap_data),
+      .o_trc_bm           (trc[TRC_BM]),
+      .o_trc_mcr          (trc[TRC_MCR]),
       .o_init_done        (bm_init_done)
   );
 
@@ -553,10 +569,13 @@ module ita_esw
       .o_init_done    (ped_init_done),
       .i_ta_req       (ta_req),
       .o_ta_rsp       (ped_ta_rsp),
+      .i_ts           (ts),
       .o_evt_tx       (evt.tx),
       .o_evt_drop     (ped_evt_drop),
       .i_evt_drop_busy(ped_evt_drop_busy),
       .o_irq_underrun (irq_ped_underrun),
+      .o_trc_edit     (trc[TRC_EDIT]),
+      .o_trc_tx       (trc[TRC_TX]),
       .i_tx_clk       (i_tx_clk),
       .i_tx_rst_n     (tx_rst_n),
       .o_tx_tvalid    (o_tx_tvalid),
@@ -577,23 +596,49 @@ module ita_esw
   );
 
   // -----------------------------------------------------------------------------------------
+  // Packet-trace taps of the top-level signals (PRS, RSV, ENQ, DEQ)
+  // -----------------------------------------------------------------------------------------
+  ita_esw_trc u_trc (
+      .i_clk     (i_core_clk),
+      .i_rst_n   (core_rst_n),
+      .i_ts      (ts),
+      .i_res_vld (res_vld),
+      .i_res     (res),
+      .i_desc_vld(desc_vld),
+      .i_desc    (desc),
+      .i_enq     (enq),
+      .i_deq_rsp (deq_rsp),
+      .o_trc_prs (trc[TRC_PRS]),
+      .o_trc_rsv (trc[TRC_RSV]),
+      .o_trc_enq (trc[TRC_ENQ]),
+      .o_trc_deq (trc[TRC_DEQ])
+  );
+
+  // -----------------------------------------------------------------------------------------
   // OBS: counter engine
   // -----------------------------------------------------------------------------------------
   ita_obs #(
       .CFG(CFG)
   ) u_obs (
-      .i_clk      (i_core_clk),
-      .i_rst_n    (core_rst_n),
-      .i_evt      (evt),
-      .i_ts       (ts),
-      .i_deq_rsp  (deq_rsp),
-      .i_q_cells  (q_cells),
-      .i_buf_used (buf_used),
-      .i_snap_req (1'b0),
-      .i_init_done(init_done),
-      .i_ta_req   (ta_req),
-      .o_ta_rsp   (obs_ta_rsp),
-      .o_init_done(obs_init_done)
+      .i_clk        (i_core_clk),
+      .i_rst_n      (core_rst_n),
+      .i_evt        (evt),
+      .i_ts         (ts),
+      .i_deq_rsp    (deq_rsp),
+      .i_q_cells    (q_cells),
+      .i_buf_used   (buf_used),
+      .i_snap_req   (1'b0),
+      .i_res_vld    (res_vld),
+      .i_res        (res),
+      .i_cap_tap    (cap_tap),
+      .i_cap_data   (cap_data),
+      .o_irq_capture(irq_obs_capture),
+      .i_trc        (trc),
+      .o_irq_trace  (irq_obs_trace),
+      .i_init_done  (init_done),
+      .i_ta_req     (ta_req),
+      .o_ta_rsp     (obs_ta_rsp),
+      .o_init_done  (obs_init_done)
   );
 
   // -----------------------------------------------------------------------------------------
