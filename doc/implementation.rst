@@ -17,27 +17,38 @@ How the figures are made
 ``make synth``
    The stock OpenROAD flow synthesizes the Edge-switch top ``ita_esw_edge``
    (``syn/edge/config.mk``) with each unit kept as its own module (``syn/keep_units.tcl``
-   marks the top module of every unit; inside a unit the hierarchy is flattened as usual).
-   ``syn/unit_table.sh`` then prints the per-unit table from the flow's Yosys statistics:
-   cells (RAM macros included), flip-flops, RAM macros and cell area; "top" is the logic of
-   the top levels outside the units (reset synchronizers, response gathering). It fails when a
-   unit's module or a figure is missing, or when the units and the top do not add up to the
-   design's total. ``syn/synth_sta.tcl`` (OpenSTA) then times the synthesized netlist, with its
-   hierarchy, against ``syn/ita_esw.sdc`` at the slow corner and writes ``timing.rpt``
-   (WNS, TNS, worst slack, the worst paths of each clock), ``cross.rpt`` (the paths whose
-   logic lies in more than one unit, and the named crossings) and ``summary.txt`` under
-   ``$(BUILD)/flow/edge/sta``. The target fails on a missing report and on a negative worst
-   slack.
+   marks the top module of every unit). Inside a unit the synthesis is hierarchical
+   (``SYNTH_HIERARCHICAL = 1``, ``SYNTH_MINIMUM_KEEP_SIZE = 10000``): a submodule that the
+   flow estimates at more than 10,000 gates of its own stays a module of its own, a smaller
+   one is flattened into its parent. The reason is run time: with every unit flattened
+   whole, the largest units (120,000 to 270,000 cells) go through every pass, ABC included,
+   as single netlists, and that synthesis took 2 hours 42 minutes. Logic is then not
+   optimized across the kept boundaries; none is left out. How much time this saves is not
+   measured: no run with these settings has finished (Edge-switch section).
+   ``syn/unit_table.sh`` then prints
+   the per-unit table from the flow's Yosys statistics: cells (RAM macros included),
+   flip-flops, RAM macros and cell area, a kept submodule counted in the unit whose instance
+   it lies below; "top" is the logic of the top levels outside the units (reset
+   synchronizers, response gathering). It fails when a unit's module or a figure is missing,
+   or when the units and the top do not add up to the design's total. ``syn/synth_sta.tcl``
+   (OpenSTA) then times the synthesized netlist, with its hierarchy, against
+   ``syn/ita_esw.sdc`` at the slow corner and writes ``timing.rpt`` (WNS, TNS, worst slack,
+   the worst paths of each clock), ``cross.rpt`` (the paths whose logic lies in more than
+   one unit, and the named crossings) and ``summary.txt`` under ``$(BUILD)/flow/edge/sta``.
+   The target fails on a missing report and on a negative worst slack.
 ``make synth-lab``
    The same synthesis, per-unit table and timing report for Lab-min (``syn/lab/config.mk``;
    the timing step alone is ``make synth-lab-sta``, reports under ``$(BUILD)/flow/lab/sta``);
    the target fails when a unit is past 40,000 cells, after the timing step.
-``make synth-unit UNIT=<unit> [UNIT_STEP=<step>]``
-   One unit alone in the Edge-switch configuration (``syn/unit/config.mk``, top
-   ``syn/unit/ita_unit_<unit>.sv``, constraints ``syn/unit/ita_unit.sdc``) through flow step
-   ``UNIT_STEP`` (``floorplan``, the default, ``place``, ``cts`` or ``grt``), then
-   ``syn/unit/summary.sh``, which fails on a missing report or section and on a negative worst
-   slack.
+``make synth-unit UNIT=<unit> [UNIT_STEP=<step>] [ITA_CFG=lab]``
+   One unit alone in the Edge-switch configuration, or in Lab-min with ``ITA_CFG=lab``
+   (``syn/unit/config.mk``, top ``syn/unit/ita_unit_<unit>.sv``, constraints
+   ``syn/unit/ita_unit.sdc``; units ``prs em lpm rsv qm sch ing bm ped obs mcr ctl``) through
+   flow step ``UNIT_STEP`` (``synth``, ``floorplan``, the default, ``place``, ``cts`` or
+   ``grt``), then ``syn/unit/summary.sh``. After ``synth`` it prints the synthesis figures
+   (cells with RAM macros, flip-flops, macros, area in um2; no timing at that step) and fails
+   on a missing statistics report; after the other steps it prints the setup figures and
+   fails on a missing report or section and on a negative worst slack.
 ``make pnr [PNR_UNITS=<units>]``
    The unit-by-unit layout of Lab-min: the same settings and constraints as ``synth-unit``,
    with ``ITA_CFG = lab`` (the wrapper's parameter ``LAB`` selects ``CFG_LAB``), for each unit
@@ -82,7 +93,8 @@ Settings shared by every run
   map file.
 * Constraints: the clocks of the specification, asynchronous to each other; every data port
   with an input or output delay of 20 percent of its domain's period (a path from an input
-  through logic to an output of a unit has 60 percent of the period); the clock-domain
+  through logic to an output of a unit has 60 percent of the period; in a unit alone the
+  control unit's register bus and ``o_irq`` belong to the control clock); the clock-domain
   crossings as :doc:`integration` gives them (maximum delay, data path only, on the
   synchronizer inputs, the handshake data and the flop storage of the gray-pointer FIFOs;
   false path to the reset synchronizers' asynchronous pins), each exception with its reason
@@ -181,15 +193,16 @@ RAM macros included; area in um2 (cells and macros, no halo).
 
 Against the aim of 40,000 cells per unit: CTL, PRS, RSV, BM, QM, SCH, LPM and MCR are within
 it; ING (47,911), EM (59,495), PED (103,541) and OBS (131,933) are past it. ``make
-synth-lab`` fails for that reason. What makes them large, read from the netlist (flip-flops
-by register):
+synth-lab`` fails for that reason. ``make synth-lab`` was not run again after the changes of
+"Lab-min units alone" below (OBS 117,180 and ING 39,914 cells there, each unit alone). What
+makes them large, read from the netlist (flip-flops by register):
 
 * ING: the event FIFOs of the five sources in flops (16 words of 17 to 20 bits; 1,408
   flip-flops with their write and read multiplexers), the row prefetch registers (640), the
   frame writers' row assembly (640) and the drop-event counters of ``ita_ing_evt`` (560). The
   event FIFOs are below the size where a register-file tile is smaller than flops; the
-  remaining cells are the packer's and row reader's word multiplexers. Not changed in this
-  release.
+  remaining cells are the packer's and row reader's word multiplexers. The event FIFOs and
+  the drop-event counters are reduced in "Lab-min units alone" below.
 * EM: the four ways of both hash tables in both lookup copies are 16 arrays of 8 words of 76
   bits in flops (4,864 flip-flops, 1,216 read-register bits); 8 words are below the smallest
   register-file tile (32 words).
@@ -198,7 +211,7 @@ by register):
   the read contexts (2 x 267 per port) and the editor's plan and snapshot registers.
 * OBS: the counter banks' RAMs of 5 and 8 words of 128 bits in flops and four 128-bit pipeline
   registers per bank (``base2_r``, ``last_r``, ``o_acc_data``, ``snp_fwd_data_r``: 5,888
-  flip-flops).
+  flip-flops); reduced in "Lab-min units alone" below.
 
 The parser came to its size by leaving out, where the core word is narrower than the headers
 need, the stage branches that finish a header for the packet that starts in the word (the
@@ -210,6 +223,87 @@ UNIT_STEP=synth``, which stops after synthesis with "summary: unknown stage synt
 figures are the flow's synthesis statistics). An assertion in each stage checks that the
 branch left out would have changed nothing; the parser bench passes with it in both
 configurations (``make test TB=prs``, eight runs each).
+
+Lab-min units alone, ``make synth-unit UNIT=<unit> UNIT_STEP=synth ITA_CFG=lab``
+----------------------------------------------------------------------------------
+
+Each unit alone in Lab-min through the flow's synthesis, with the settings of the Lab-min
+table and the unit's own constraints (the figures are the flow's synthesis statistics as
+``syn/unit/summary.sh`` prints them). "Before" is commit 0d29575 (with the top level's
+trace-bus declaration of the work tree, no change of these units); "after" is the same
+with the changes below and no other (the packet tracer and the capture buffer, added to
+the aggregator and the observability unit in the work tree at the same time, are in
+neither). Cells with RAM macros; area in um2 (cells and macros, no halo).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before: cells / flip-flops / macros / area
+     - After: cells / flip-flops / macros / area
+   * - OBS
+     - 131,663 / 20,797 / 53 / 22,858.4
+     - 117,180 / 17,917 / 53 / 20,709.2
+   * - ING
+     - 47,008 / 6,670 / 25 / 12,293.0
+     - 39,914 / 5,837 / 25 / 11,390.7
+
+The changes (no function and no throughput left out):
+
+* Observability unit, counter bank (``ita_obs_cnt_bank``): a snapshot access reads the
+  snapshot RAM in its own S3 instead of S2. Every operation ahead of it has then written,
+  and it writes no snapshot word itself, so nothing is forwarded: the 128-bit forwarding
+  register of each bank (``snp_fwd_data_r``, 1,472 flip-flops over the twelve banks of
+  Lab-min) and its multiplexer are gone, and the access result comes from the RAM's read
+  register in the done cycle. The access latency is unchanged (4 cycles from issue to done).
+* Observability unit, maintenance bank: it keeps only the packet count, as the histogram bank
+  does (``ita_obs_pkg::bank_has_bytes``). Its events carry no bytes and its byte counts read
+  zero before and after; its counter and snapshot RAMs (8 words, in flops) are 64 bits wide
+  instead of 128, and the byte half of its pipeline is gone.
+* Aggregator, drop-event counting (``ita_ing_evt``): a source's event goes to one of its four
+  counting slots, so each source has one adder after a select of that slot instead of one
+  adder per slot; the slots are as wide as their bound needs (NSLOT events: 5 packet bits
+  and 19 byte bits in Lab-min, instead of the bulk event's 7 and 21).
+* Aggregator, drop event FIFOs: 8 entries instead of 16 (``ita_ing_pkg::EVT_AW``). The bound
+  of the specification (chapter "Observability unit", event path) is 7 entries in use, so the
+  margin is one entry; the aggregator bench's storm of one-beat runts (``make test TB=ing``,
+  run ``tbl``) loses no event with 8 entries.
+
+Tests after the changes: ``make test TB=obs`` (38 runs over both configurations), ``make
+test TB=ing`` (22 runs) and the Lab-min top-level runs ``random_unicast``, ``counters`` and
+``learning`` pass (run on the work tree as it stood at the end of this work, with the tracer
+and capture-buffer changes of the same time). A copy of the counter bank with the snapshot
+read moved back to S2 without forwarding (a deliberate test fault) passes both Lab-min
+snapshot runs of the observability bench: the new read's ordering is shown by reasoning
+(chapter "Observability unit", hazards), not by a test.
+
+What remains large, from the after runs' netlists (flip-flops by register):
+
+* OBS (117,180 cells, about three times the aim): the deferred-event stores of the twelve
+  banks in flops (2,436 flip-flops), the counter and snapshot RAMs of the banks of 5 and 8
+  words in flops (1,792 flip-flops each), three 128-bit registers per bank (``base2_r``,
+  ``last_r``, ``done_data_r``: 1,408 flip-flops each) and the stage registers of the 64-bit
+  adds in two 32-bit halves. Twelve banks, one per event class, each count one event per
+  cycle with their own four-stage pipeline. The one further sharing looked at, the result
+  register with the last-write register, saves nothing: a snapshot read of a still flagged
+  entry then needs a 128-bit register of its own for the snapshot value.
+* ING (39,914 cells, 86 within the aim in this run): the row prefetch registers (640
+  flip-flops), the frame writers' row assembly (640), the event FIFOs (704, now 8 entries of
+  17 used bits; 1,408 before), the counting slots (480; 560 before) and the packer's and row
+  reader's word registers.
+  The tracer tap being added to the aggregator in the work tree is not in this figure; with
+  it (the same target on a copy of the work tree with these changes and the tracer as it
+  stood then, the wrapper bringing out the tap) the aggregator is 41,354 cells, 6,192
+  flip-flops, 25 macros, 11,620.7 um2: past the aim again, by 1,354 cells.
+* EM (not changed; 59,495 cells in the Lab-min table): the 16 arrays of 8 words of 76 bits
+  of the two hash tables' two lookup copies are in flops, below the register-file tiles'
+  depth (the RAM map takes tiles from 16 words on). In flops the two copies of a way share
+  their storage (4,864 flip-flops) but each copy has its own read multiplexer and 76-bit
+  read register (1,216 flip-flops). A synthesis of EM with its hierarchy kept, run outside
+  the make targets, puts most of its cells in these RAM wrappers. Register-file tiles (32
+  words, 8 used) would take far fewer cells, and less area counted without halo, but more
+  area than the flops once their placement halo is counted, as the RAM map counts it; they
+  are not used, and EM stays past 40,000 cells.
 
 Lab-min whole-design timing after synthesis
 -------------------------------------------
@@ -487,6 +581,28 @@ Whole design, ``make synth``
    earlier RAM map (EM 640, QM 896, BM 517); the register-file packing of this chapter is
    not in this run.
 
+Whole design, ``make synth``, hierarchical synthesis
+   RTL: commit 0d29575 with the work tree's trace-bus declaration in the switch top; the
+   settings of ``syn/edge/config.mk`` as this chapter gives them (hierarchical synthesis inside
+   the units). Run on a copy of the work tree, on a machine shared with other builds (load
+   average about 30 on 8 cores).
+
+   * The flow stops after the coarse passes (25 minutes) at its memory check: the
+     dispatcher's editor holds a register array ``prev_r`` of 9 entries of 512 bits
+     (``ita_ped_edit``, 4,608 bits) that Yosys infers as a memory, above the flow's limit of
+     4,096 bits for a memory in flops (``SYNTH_MEMORY_MAX_BITS``) and above the size from
+     which the RAM map puts arrays in macros. ``make synth`` fails there on this commit: an
+     open defect of the dispatcher (Lab-min, 5 x 128 bits, is not affected).
+   * To go on, the run was repeated with ``SYNTH_MEMORY_MAX_BITS=4608`` on the command line
+     (not in the settings, so ``make synth`` keeps failing on the array). It passed the memory
+     check and the fine passes and entered the flow's ABC mapping onto the ASAP7 cells after
+     88 minutes, of which 60 were spent paused while the unit runs of "Lab-min units alone"
+     ran (one flow run at a time on the shared machine); the first module that ABC mapped was
+     the buffer manager's. At the end of this work it was still in that ABC step: no per-unit
+     table and no timing report from it, and the Edge-switch still has no whole-design timing
+     report. The run time of the flattened synthesis and of this one cannot be compared
+     from these runs (machine load, pauses).
+
 Parser and aggregator placed, ``make synth-unit UNIT=<unit> UNIT_STEP=place``
    RTL of the parser and the aggregator as in this chapter (work tree at the same time as the
    Lab-min table), constraints with the clock-domain rules above.
@@ -528,13 +644,27 @@ What was not run, and misses
 ----------------------------
 
 * The whole-design timing step of ``make synth`` (Edge-switch): see the Edge-switch section.
+  On commit 0d29575 ``make synth`` stops at the flow's memory check on the dispatcher
+  editor's 4,608-bit register array (open defect, Edge-switch section).
 * Placement of the Edge-switch units other than the parser; the aggregator was stopped in
   macro placement (its floorplan figure is above). Placement of EM, QM, BM, PED and SCH in
   this configuration is for the rewritten units, at the end of this release's work.
 * ``make pnr`` of the Lab-min units other than the parser: they follow at release. ING, EM,
-  PED and OBS are past the 40,000 cells aimed at (best figures in the Lab-min table); CTL and
-  OBS have no unit wrapper yet (``PNR_UNITS`` covers the eight units with one), so ``make
-  pnr`` does not yet cover the whole of Lab-min.
+  PED and OBS are past the 40,000 cells aimed at; best figures: OBS and ING in "Lab-min units
+  alone" (after), EM and PED in the Lab-min table. OBS, MCR and CTL now have unit wrappers
+  and ``PNR_UNITS`` lists all twelve units by default; the wrappers of EM (whose unit's
+  ports had changed, so that ``make synth-unit UNIT=em`` did not elaborate) and PED (two
+  ports missing) were brought up to date; the aggregator's wrapper declared the bulk
+  drop-event output with the narrower single-event type, so that synthesis of the unit alone
+  dropped its upper bits (corrected before the runs of "Lab-min units alone"), and the
+  wrappers of ING, RSV and BM now bring out the packet-trace taps of the work tree. The MCR
+  and CTL wrappers ran through synthesis
+  alone in Lab-min on commit 0d29575 (``make synth-unit UNIT=mcr UNIT_STEP=synth
+  ITA_CFG=lab``: 8,919 cells, 2,138 flip-flops, 1 macro, 1,479.0 um2; ``UNIT=ctl``: 6,284,
+  1,316, 0, 943.0). The OBS runs of "Lab-min units alone" used the wrapper with the unit's
+  ports of commit 0d29575; the wrapper as it stands has the work tree's ports (capture buffer,
+  tracer) and was only elaborated (Yosys ``read_slang``), not synthesized. None of the units
+  other than the parser has been through ``make pnr``.
 * The gate-level test of Lab-min's synthesized netlist (one top-level test in Icarus, leaving
   reset with every control output known) was not run.
 * The die sizing for pins (``syn/unit/floorplan_pins.tcl``) ran for PRS (1,138 pins), ING

@@ -1,7 +1,8 @@
 # Yosys step of make synth and make synth-lab, read by the flow after elaboration (as its
 # SYNTH_CANONICALIZE_TCL): keeps the top module of every unit as its own module, so that
-# synthesis flattens each unit into one module and the cell statistics and the netlist give
-# one entry per unit. Read-slang names an elaborated module "<module>$<instance path>", so a
+# synthesis flattens each unit into one module (make synth-lab) or into its top and the
+# large submodules that hierarchical synthesis keeps (make synth, syn/edge/config.mk), and the
+# cell statistics and the netlist give the figures per unit. Read-slang names an elaborated module "<module>$<instance path>", so a
 # unit's top is the one module whose name is "ita_<unit>$...". The units of the first
 # release must all be found (a per-unit table without one would be silently short); the
 # prefix engine and the replicator are kept when the top level has them.

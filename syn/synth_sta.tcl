@@ -1,5 +1,7 @@
 # Setup timing of a whole-design synthesized netlist at the slow corner (make synth), read
-# by OpenSTA with the hierarchy that synthesis kept (one module per unit, keep_units.tcl).
+# by OpenSTA with the hierarchy that synthesis kept (each unit's top, keep_units.tcl, and in
+# make synth the large submodules kept inside the units; a cell's unit is the unit instance
+# its name lies below).
 # Environment: ITA_LIBS (slow-corner libraries, macros included), ITA_NETLIST, ITA_TOP,
 # ITA_SDC, ITA_OUT (report folder), ITA_NPATHS (endpoints searched for unit crossings).
 #

@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
 # Per-unit table of a whole-design synthesis (make synth, make synth-lab): reads the Yosys
-# statistics that the flow writes (synth_stat.txt; each unit is its own module, see
+# statistics that the flow writes (synth_stat.txt; each unit's top is its own module, see
 # keep_units.tcl) and prints, per unit, the cells (macros included), the flip-flops among
 # them, the RAM macros and the cell area in um2; "top" is the logic of the top levels outside
-# the units (reset synchronizers, response gathering). Usage: unit_table.sh STAT_FILE.
-# Fails when the file, a unit's module or its cell line is missing, or when the units and
-# the top do not add up to the design total that Yosys prints.
+# the units (reset synchronizers, response gathering). Where synthesis kept submodules of a
+# unit as modules of their own (hierarchical synthesis, syn/edge/config.mk), their figures
+# are added to the unit: a module is a unit's when its instance path (the part of the module
+# name after "$") lies below the instance path of the unit's top. Usage: unit_table.sh
+# STAT_FILE. Fails when the file, a unit's module or its cell line is missing, or when the
+# units and the top do not add up to the design total that Yosys prints.
 set -u
 stat=$1
 units="ctl ing prs rsv em bm qm sch ped obs"
@@ -16,16 +19,34 @@ if [ ! -f "$stat" ]; then
   exit 1
 fi
 awk -v units="$units" -v units_opt="$units_opt" '
+  # Figures of each module are kept until every unit top is known (the order of the modules
+  # in the file is not that of the hierarchy).
   function flush() {
     if (mod == "") return
-    u = "top"
+    nm++; mname[nm] = mod; mc[nm] = c; mf[nm] = f; mm[nm] = m; ma_[nm] = a
     if (match(mod, /^\\?ita_[a-z]+\$/)) {
       name = substr(mod, 1, RLENGTH - 1); sub(/^\\/, "", name); sub(/^ita_/, "", name)
-      if (name in want) u = name
+      if (name in want) { seen[name]++; upath[name] = substr(mod, RLENGTH + 1) }
     }
-    cells[u] += c; flops[u] += f; macros[u] += m; area[u] += a
-    if (u != "top") seen[u]++
     mod = ""; c = 0; f = 0; m = 0; a = 0
+  }
+  # Unit of module k: the unit whose top it is, or whose top instance path is a prefix of
+  # its instance path; else "top".
+  function unit_of(k,    mp, i, u, pl) {
+    mp = mname[k]; sub(/^\\/, "", mp)
+    if (index(mp, "$") == 0) return "top"
+    if (match(mp, /^ita_[a-z]+\$/)) {
+      u = substr(mp, 5, RLENGTH - 5)
+      if (u in upath && substr(mp, RLENGTH + 1) == upath[u]) return u
+    }
+    mp = substr(mp, index(mp, "$") + 1)
+    for (i = 1; i <= n + no; i++) {
+      u = ul[i]
+      if (!(u in upath)) continue
+      pl = length(upath[u]) + 1
+      if (substr(mp, 1, pl) == upath[u] ".") return u
+    }
+    return "top"
   }
   BEGIN {
     n = split(units, ul, " "); for (i = 1; i <= n; i++) { want[ul[i]] = 1; need[ul[i]] = 1 }
@@ -41,6 +62,9 @@ awk -v units="$units" -v units_opt="$units_opt" '
   !hier && mod != "" && NF == 3 && $1 ~ /^[0-9]+$/ && $3 ~ /^fake(ram|regfile)/ { m += $1 }
   END {
     flush()
+    for (k = 1; k <= nm; k++) {
+      u = unit_of(k); cells[u] += mc[k]; flops[u] += mf[k]; macros[u] += mm[k]; area[u] += ma_[k]
+    }
     bad = 0
     for (i = 1; i <= n + no; i++) if (seen[ul[i]] > 1 || (need[ul[i]] && seen[ul[i]] != 1)) {
       printf "unit_table: unit %s: %d modules found, 1 expected\n", ul[i], \

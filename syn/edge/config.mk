@@ -13,6 +13,16 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # Each unit stays its own module for the per-unit table (syn/keep_units.tcl).
 export SYNTH_CANONICALIZE_TCL = $(ITA_ROOT)/syn/keep_units.tcl
+# Run time: each unit flattened whole, the largest units (dispatcher, aggregator, queue and
+# buffer managers: 120,000 to 270,000 cells each) are single netlists for every pass, ABC
+# included, and the synthesis took 2 h 42 min. Hierarchical synthesis keeps, inside each
+# unit, every submodule estimated at more than SYNTH_MINIMUM_KEEP_SIZE gates of its own as a
+# module of its own and flattens the smaller ones into their parents, so each pass works on
+# smaller modules (the setting the flow gives for the trade of quality against run time):
+# logic is not optimized across the kept boundaries; none is left out. syn/unit_table.sh
+# adds the kept submodules to their unit.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 10000
 # The flow already reads with --ignore-assertions (concurrent assertions are for simulation).
 export ADDER_MAP_FILE :=
 

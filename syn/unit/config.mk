@@ -1,10 +1,10 @@
 # OpenROAD flow settings for one Itasca-ESW unit alone: the Edge-switch configuration for
 # make synth-unit UNIT=<unit>, Lab-min (ITA_CFG = lab) for the unit-by-unit layout of make
-# pnr; unit one of prs em rsv qm sch ing bm ped. One config for every unit and both uses:
+# pnr; unit one of prs em lpm rsv qm sch ing bm ped obs mcr ctl. One config for every unit and both uses:
 # the top is the unit's wrapper syn/unit/ita_unit_<unit>.sv, which instantiates the unit with
 # CFG = CFG_EDGE, or CFG_LAB when its parameter LAB is set; the constraints are
 # syn/unit/ita_unit.sdc. Settings otherwise as syn/edge/config.mk.
-ITA_UNITS = prs em lpm rsv qm sch ing bm ped
+ITA_UNITS = prs em lpm rsv qm sch ing bm ped obs mcr ctl
 ifeq ($(filter $(UNIT),$(ITA_UNITS)),)
 $(error UNIT must be one of: $(ITA_UNITS))
 endif

@@ -150,8 +150,10 @@ if {[llength $rst_pins] > 0} {
 
 # The domain of a data port, from its name and bit index: MAC stream bits belong to the
 # rx_clk or tx_clk of their port (64 data bits and 8 keep bits per port); the CPU inject and
-# trap streams and the control reset to ctrl_clk; every other port to core_clk (the transmit
-# and receive enables and maximum lengths are control registers of the core clock).
+# trap streams, the control reset, the register bus (AXI4-Lite) and the interrupt output
+# o_irq of the control unit to ctrl_clk; every other port to core_clk (the transmit and
+# receive enables and maximum lengths are control registers of the core clock, the units'
+# interrupt event pulses o_irq_* are core-clock pulses).
 proc ita_port_clock {name} {
   set base $name
   set idx 0
@@ -163,7 +165,9 @@ proc ita_port_clock {name} {
     {^(i_tx_(rst_n|tready|pause)|o_tx_(tvalid|tlast|tuser))$} { return tx_clk_$idx }
     {^o_tx_tdata$} { return tx_clk_[expr {$idx / 64}] }
     {^o_tx_tkeep$} { return tx_clk_[expr {$idx / 8}] }
-    {^(i_ctrl_rst_n|i_inj_.*|o_inj_.*|i_trap_.*|o_trap_.*)$} { return ctrl_clk }
+    {^(i_ctrl_rst_n|i_inj_.*|o_inj_.*|i_trap_.*|o_trap_.*|i_axi_.*|o_axi_.*|o_irq)$} {
+      return ctrl_clk
+    }
     default { return core_clk }
   }
 }

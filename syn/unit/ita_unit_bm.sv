@@ -53,6 +53,11 @@ module ita_unit_bm
     // Interrupt event pulses, init sweep
     output logic                                 o_irq_exhausted,
     output logic                                 o_irq_no_pd,
+    output cap_tap_t                             o_cap_tap,
+    output logic         [       CFG.CORE_W-1:0] o_cap_data,
+    // Packet-trace taps (buffer manager and replicator stages)
+    output trc_tap_t                             o_trc_bm,
+    output trc_tap_t                             o_trc_mcr,
     output logic                                 o_init_done
 );
 
@@ -90,6 +95,10 @@ module ita_unit_bm
       .o_evt_drop_ped_busy(o_evt_drop_ped_busy),
       .o_irq_exhausted    (o_irq_exhausted),
       .o_irq_no_pd        (o_irq_no_pd),
+      .o_cap_tap          (o_cap_tap),
+      .o_cap_data         (o_cap_data),
+      .o_trc_bm           (o_trc_bm),
+      .o_trc_mcr          (o_trc_mcr),
       .o_init_done        (o_init_done)
   );
 

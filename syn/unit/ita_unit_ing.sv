@@ -14,41 +14,43 @@ module ita_unit_ing
     localparam cfg_t CFG = LAB ? CFG_LAB : CFG_EDGE
 ) (
     // Core clock domain
-    input  logic                             i_core_clk,
-    input  logic                             i_core_rst_n,
+    input  logic                                 i_core_clk,
+    input  logic                                 i_core_rst_n,
     // MAC ingress streams (i_rx_clk[p])
-    input  logic      [CFG.NPORTS-1:0]       i_rx_clk,
-    input  logic      [CFG.NPORTS-1:0]       i_rx_rst_n,
-    input  logic      [CFG.NPORTS-1:0]       i_rx_tvalid,
-    input  logic      [CFG.NPORTS-1:0][63:0] i_rx_tdata,
-    input  logic      [CFG.NPORTS-1:0][ 7:0] i_rx_tkeep,
-    input  logic      [CFG.NPORTS-1:0]       i_rx_tlast,
-    input  logic      [CFG.NPORTS-1:0]       i_rx_tuser,
+    input  logic          [CFG.NPORTS-1:0]       i_rx_clk,
+    input  logic          [CFG.NPORTS-1:0]       i_rx_rst_n,
+    input  logic          [CFG.NPORTS-1:0]       i_rx_tvalid,
+    input  logic          [CFG.NPORTS-1:0][63:0] i_rx_tdata,
+    input  logic          [CFG.NPORTS-1:0][ 7:0] i_rx_tkeep,
+    input  logic          [CFG.NPORTS-1:0]       i_rx_tlast,
+    input  logic          [CFG.NPORTS-1:0]       i_rx_tuser,
     // CPU inject stream (i_ctrl_clk)
-    input  logic                             i_ctrl_clk,
-    input  logic                             i_ctrl_rst_n,
-    input  logic                             i_inj_tvalid,
-    output logic                             o_inj_tready,
-    input  logic      [          63:0]       i_inj_tdata,
-    input  logic      [           7:0]       i_inj_tkeep,
-    input  logic                             i_inj_tlast,
+    input  logic                                 i_ctrl_clk,
+    input  logic                                 i_ctrl_rst_n,
+    input  logic                                 i_inj_tvalid,
+    output logic                                 o_inj_tready,
+    input  logic          [          63:0]       i_inj_tdata,
+    input  logic          [           7:0]       i_inj_tkeep,
+    input  logic                                 i_inj_tlast,
     // Configuration and status (core clock)
-    input  logic      [CFG.NPORTS-1:0]       i_rx_enable,
-    input  len_t      [CFG.NPORTS-1:0]       i_max_len,
-    input  logic                             i_init_done,
-    input  ts_t                              i_ts,
+    input  logic          [CFG.NPORTS-1:0]       i_rx_enable,
+    input  len_t          [CFG.NPORTS-1:0]       i_max_len,
+    input  logic                                 i_init_done,
+    input  ts_t                                  i_ts,
     // Table-access bus
-    input  ta_req_t                          i_ta_req,
-    output ta_rsp_t                          o_ta_rsp,
+    input  ta_req_t                              i_ta_req,
+    output ta_rsp_t                              o_ta_rsp,
     // Core bus towards the parser
-    output logic                             o_core_vld,
-    input  logic                             i_core_rdy,
-    output logic      [CFG.CORE_W-1:0]       o_core_data,
-    output core_ctl_t                        o_core_ctl,
+    output logic                                 o_core_vld,
+    input  logic                                 i_core_rdy,
+    output logic          [CFG.CORE_W-1:0]       o_core_data,
+    output core_ctl_t                            o_core_ctl,
+    // Packet-trace tap
+    output trc_tap_t                             o_trc,
     // Events and interrupt pulse
-    output cnt_evt_t                         o_evt_rx,
-    output cnt_evt_t                         o_evt_drop_ing,
-    output logic                             o_irq_drop
+    output cnt_evt_t                             o_evt_rx,
+    output cnt_bulk_evt_t                        o_evt_drop_ing,
+    output logic                                 o_irq_drop
 );
 
   ita_ing #(
@@ -80,6 +82,7 @@ module ita_unit_ing
       .i_core_rdy    (i_core_rdy),
       .o_core_data   (o_core_data),
       .o_core_ctl    (o_core_ctl),
+      .o_trc         (o_trc),
       .o_evt_rx      (o_evt_rx),
       .o_evt_drop_ing(o_evt_drop_ing),
       .o_irq_drop    (o_irq_drop)

@@ -38,6 +38,9 @@ module ita_unit_rsv
     // Packet descriptors
     output logic          o_desc_vld,
     output pkt_desc_t     o_desc,
+    // Packet-trace taps (exact-match and prefix-match stages)
+    output trc_tap_t      o_trc_em,
+    output trc_tap_t      o_trc_lpm,
     // Interrupt event, init sweep
     output logic          o_irq_trap,
     output logic          o_init_done
@@ -66,6 +69,8 @@ module ita_unit_rsv
       .o_ta_stall  (o_ta_stall),
       .o_desc_vld  (o_desc_vld),
       .o_desc      (o_desc),
+      .o_trc_em    (o_trc_em),
+      .o_trc_lpm   (o_trc_lpm),
       .o_irq_trap  (o_irq_trap),
       .o_init_done (o_init_done)
   );

@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Prints one line of setup-timing figures per unit from the OpenROAD flow reports that
-# make synth-unit leaves. Usage: summary.sh WORK_HOME STAGE UNIT... (STAGE floorplan, place,
-# cts or grt). Figures: cells after synthesis (macros included) and flip-flops among them,
+# make synth-unit leaves. Usage: summary.sh WORK_HOME STAGE UNIT... (STAGE synth, floorplan,
+# place, cts or grt). At STAGE synth (the flow stopped after synthesis) the line has the
+# synthesis figures only: cells (macros included), flip-flops, RAM macros and cell area in
+# um2; there is no timing at that step. Otherwise the figures are: cells after synthesis (macros included) and flip-flops among them,
 # worst negative slack, total negative slack and worst slack (ps, slow corner, all path groups),
 # and of the worst of the reported paths (one per clock group) its group, startpoint,
 # endpoint and cells (buffers included, the startpoint's own cell not counted). A missing
@@ -12,6 +14,7 @@ work=$1
 stage=$2
 shift 2
 case $stage in
+  synth) rpt="" ;;
   floorplan) rpt=2_floorplan_final.rpt ;;
   place) rpt=3_detailed_place.rpt ;;
   cts) rpt=4_cts_final.rpt ;;
@@ -19,6 +22,31 @@ case $stage in
   *) echo "summary: unknown stage $stage" >&2; exit 2 ;;
 esac
 fail=0
+if [ "$stage" = synth ]; then
+  printf '%-4s %8s %6s %7s %10s\n' unit cells flops macros area_um2
+  for u in "$@"; do
+    st=$work/reports/asap7/ita_unit_$u/ita/synth_stat.txt
+    if [ ! -f "$st" ]; then
+      echo "summary: $u: $st missing" >&2
+      fail=1
+      continue
+    fi
+    # The unit's wrapper is flattened: one module, its figures the design's.
+    if ! awk -v u="$u" '
+      $3 == "cells" && cells == "" { cells = $1 }
+      NF == 3 && $1 ~ /^[0-9]+$/ && $3 ~ /^(DFF|SDF|ASYNC_DFF)/ { flops += $1 }
+      NF == 3 && $1 ~ /^[0-9]+$/ && $3 ~ /^fake(ram|regfile)/ { macros += $1 }
+      /Chip area for (top )?module/ && area == "" { area = $NF }
+      END {
+        if (cells == "" || area == "") exit 1
+        printf "%-4s %8d %6d %7d %10.1f\n", u, cells, flops, macros, area
+      }' "$st"; then
+      echo "summary: $u: cell count or area not found in $st" >&2
+      fail=1
+    fi
+  done
+  exit $fail
+fi
 printf '%-4s %8s %6s %9s %10s %9s %-9s %3s %5s  %s -> %s\n' unit cells flops wns tns worst \
   group corner depth start end
 for u in "$@"; do
