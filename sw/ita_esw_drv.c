@@ -246,6 +246,50 @@ int ita_watermark(const ita_dev_t *dev, unsigned qid, int clear, uint32_t *max, 
   return rc;
 }
 
+int ita_trace_ctrl(const ita_dev_t *dev, int en, int wrap, int clear) {
+  uint32_t d[ITA_TA_DATA_WORDS] = {0u, 0u, 0u, 0u};
+  d[0] = (en ? ITA_OBS_TRC_EN : 0u) | (wrap ? ITA_OBS_TRC_WRAP : 0u) |
+         (clear ? ITA_OBS_TRC_CLR : 0u);
+  return ita_table_write(dev, ITA_TBL_OBS_TRC_CTRL, ITA_OBS_TRC_E_CTRL, d);
+}
+
+int ita_trace_status(const ita_dev_t *dev, ita_trace_status_t *st) {
+  uint32_t d[ITA_TA_DATA_WORDS];
+  int rc = ita_table_read(dev, ITA_TBL_OBS_TRC_CTRL, ITA_OBS_TRC_E_STATUS, 0, d);
+  if (rc != ITA_OK) {
+    return rc;
+  }
+  st->wptr = d[0] & ITA_OBS_TRC_WPTR_MASK;
+  st->wrapped = (d[0] & ITA_OBS_TRC_WRAPPED) != 0u;
+  st->full = (d[0] & ITA_OBS_TRC_FULL) != 0u;
+  st->written = d[1];
+  st->lost_full = d[2];
+  st->lost_busy = d[3];
+  rc = ita_table_read(dev, ITA_TBL_OBS_TRC_CTRL, ITA_OBS_TRC_E_COUNT, 0, d);
+  if (rc == ITA_OK) {
+    st->complete = d[0];
+  }
+  return rc;
+}
+
+int ita_trace_read(const ita_dev_t *dev, unsigned slot, ita_trace_rec_t *rec) {
+  uint32_t d[ITA_TA_DATA_WORDS];
+  int rc;
+  if ((slot & ~ITA_TA_INDEX_MASK) != 0u) {
+    return ITA_ERR_ARG;
+  }
+  rc = ita_table_read(dev, ITA_TBL_OBS_TRC_REC, slot, 0, d);
+  if (rc == ITA_OK) {
+    rec->data = ((uint64_t)d[1] << 32) | d[0];
+    rec->id = d[2] & ITA_OBS_TRC_ID_MASK;
+    rec->stage = (d[2] >> ITA_OBS_TRC_STAGE_SHIFT) & ITA_OBS_TRC_STAGE_MASK;
+    rec->last = (d[2] & ITA_OBS_TRC_LAST) != 0u;
+    rec->valid = (d[2] & ITA_OBS_TRC_VALID) != 0u;
+    rec->ts = d[3];
+  }
+  return rc;
+}
+
 /* Entry data (chapter "Exact-match engine", table access), LSB first: dest.index 9:0,
  * dest.kind 11:10, key.mac 59:12, key.vid 71:60, copy_cpu 72, mirror 73, is_static 74,
  * valid 75. */

@@ -89,6 +89,31 @@ int ita_hist_bin(const ita_dev_t *dev, unsigned qid, unsigned bin, int clear, ui
 #define ITA_WM_BUFFER 0xFFFFu
 int ita_watermark(const ita_dev_t *dev, unsigned qid, int clear, uint32_t *max, uint32_t *cur);
 
+/* Packet tracer (chapter "Packet tracer"): control, status and the records. */
+typedef struct {
+  unsigned wptr;      /* slot of the next record */
+  int wrapped;        /* wrap mode has returned to slot 0 */
+  int full;           /* stop mode with every slot written */
+  uint32_t written;   /* records written since the last clear */
+  uint32_t lost_full; /* records lost with every slot written (stop mode) */
+  uint32_t lost_busy; /* records lost to a full stage FIFO */
+  uint32_t complete;  /* records with LAST taken since the last clear */
+} ita_trace_status_t;
+
+typedef struct {
+  uint64_t data;  /* the stage's record, ita_pkg trc_*_t, zero-extended */
+  unsigned id;    /* trace id of the frame */
+  unsigned stage; /* ITA_TRC_ING .. ITA_TRC_TX */
+  int last;       /* the trace of the frame or copy ends with this record */
+  int valid;      /* the slot was written since the last clear */
+  uint32_t ts;    /* core cycle the record reached the tracer */
+} ita_trace_rec_t;
+
+/* Sets EN and WRAP; clear != 0 also clears the tracer (pointer, counts, every slot). */
+int ita_trace_ctrl(const ita_dev_t *dev, int en, int wrap, int clear);
+int ita_trace_status(const ita_dev_t *dev, ita_trace_status_t *st);
+int ita_trace_read(const ita_dev_t *dev, unsigned slot, ita_trace_rec_t *rec);
+
 /* MAC table entry (exact-match engine) at a place of TBL_EM_BUCKET0/1 or TBL_EM_CAM. */
 typedef struct {
   uint64_t mac;        /* 48-bit address, first byte on the wire in bits 47:40 */

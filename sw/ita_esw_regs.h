@@ -124,6 +124,11 @@
 #define ITA_TBL_OBS_HIST           0x96u
 #define ITA_TBL_OBS_WM             0x97u
 #define ITA_TBL_OBS_CTRL           0x98u
+#define ITA_TBL_OBS_CAP_CFG        0x99u
+#define ITA_TBL_OBS_CAP_META       0x9Au
+#define ITA_TBL_OBS_CAP_BYTES      0x9Bu
+#define ITA_TBL_OBS_TRC_CTRL       0x9Cu
+#define ITA_TBL_OBS_TRC_REC        0x9Du
 
 /* Counter tables (0x90 to 0x96): index layout; data = {bytes[63:0], packets[63:0]}, packets
  * in words 0-1. ITA_OBS_SNAP in the index reads the snapshot copy of the entry. */
@@ -160,6 +165,52 @@
 #define ITA_OBS_SNAP_COUNT_MASK    0xFFu
 /* data word 1 holds the timestamp of the snapshot cycle */
 
+/* Packet tracer (chapter "Packet tracer"). TBL_OBS_TRC_CTRL entries: 0 CTRL, 1 STATUS,
+ * 2 COUNT. CTRL word 0: EN bit 0, WRAP bit 1, CLR bit 8 (write only). STATUS: word 0 WPTR
+ * 15:0, WRAPPED 16, FULL 17; word 1 WRITTEN; word 2 LOST_FULL; word 3 LOST_BUSY. COUNT word 0:
+ * COMPLETE. TBL_OBS_TRC_REC, index slot: words 0-1 the stage's record, word 2 ID 15:0,
+ * STAGE 19:16, LAST 20, VALID 21; word 3 TS. */
+#define ITA_OBS_TRC_E_CTRL         0u
+#define ITA_OBS_TRC_E_STATUS       1u
+#define ITA_OBS_TRC_E_COUNT        2u
+#define ITA_OBS_TRC_EN             (1u << 0)
+#define ITA_OBS_TRC_WRAP           (1u << 1)
+#define ITA_OBS_TRC_CLR            (1u << 8)
+#define ITA_OBS_TRC_WPTR_MASK      0xFFFFu
+#define ITA_OBS_TRC_WRAPPED        (1u << 16)
+#define ITA_OBS_TRC_FULL           (1u << 17)
+#define ITA_OBS_TRC_ID_MASK        0xFFFFu      /* record word 2 */
+#define ITA_OBS_TRC_STAGE_SHIFT    16u          /* record word 2 */
+#define ITA_OBS_TRC_STAGE_MASK     0xFu
+#define ITA_OBS_TRC_LAST           (1u << 20)   /* record word 2 */
+#define ITA_OBS_TRC_VALID          (1u << 21)   /* record word 2 */
+#define ITA_TRC_ING                0u           /* record stages, as ita_pkg::trc_stage_e */
+#define ITA_TRC_PRS                1u
+#define ITA_TRC_EM                 2u
+#define ITA_TRC_LPM                3u
+#define ITA_TRC_RSV                4u
+#define ITA_TRC_BM                 5u
+#define ITA_TRC_MCR                6u
+#define ITA_TRC_ENQ                7u
+#define ITA_TRC_DEQ                8u
+#define ITA_TRC_EDIT               9u
+#define ITA_TRC_TX                 10u
+#define ITA_NUM_TRC_STAGES         11u
+
+/* Capture buffer (chapter "Observability unit", capture buffer). TBL_OBS_CAP_CFG entries:
+ * 0 CTRL, 1 STATUS, 2 CAPS, 16 + 8 * word + part the trigger words. TBL_OBS_CAP_META, index
+ * entry; TBL_OBS_CAP_BYTES, index entry * 8 + 16-byte chunk. */
+#define ITA_OBS_CAP_E_CTRL         0u
+#define ITA_OBS_CAP_E_STATUS       1u
+#define ITA_OBS_CAP_E_CAPS         2u
+#define ITA_OBS_CAP_E_TRIG(w, p)   (16u + 8u * (unsigned)(w) + ((unsigned)(p) & 7u))
+#define ITA_OBS_CAP_EN             (1u << 0)
+#define ITA_OBS_CAP_WRAP           (1u << 1)
+#define ITA_OBS_CAP_FREEZE         (1u << 2)
+#define ITA_OBS_CAP_WEN_SHIFT      4u
+#define ITA_OBS_CAP_CLEAR          (1u << 8)
+#define ITA_OBS_CAP_BYTES_IDX(e, c) (((unsigned)(e) << 3) | ((unsigned)(c) & 7u))
+
 /* Exact-match maintenance events, as ita_pkg::em_evt_e (TBL_OBS_EM_CNT index) */
 #define ITA_EMEV_LEARN_INSERT      0u
 #define ITA_EMEV_LEARN_MOVE        1u
@@ -191,6 +242,8 @@
 #define ITA_DROP_TX_DISABLED       19u
 #define ITA_DROP_INJECT_HEADER     20u
 #define ITA_DROP_SRC_DISCARD       21u
+#define ITA_DROP_TX_ABORT_RESET    22u
+#define ITA_DROP_TX_ABORT_BAD      23u
 
 /* Trap and copy reasons, as ita_pkg::trap_reason_e (trap header byte 0) */
 #define ITA_TRAP_NONE              0u

@@ -35,6 +35,12 @@ class ita_mdl_copy;
   ita_pkg::trap_reason_e trap_reason;
   ita_pkg::drop_reason_e drop_reason;
   byte unsigned exp_data[$];  // bytes expected at egress
+  // The edits applied to the copy (ita_mdl_editor::egress_bytes; the editor's trace record)
+  ita_pkg::vlan_op_e ed_vlan_op;
+  ita_pkg::vlan_op_e ed_vlan1_op;
+  ita_pkg::mpls_op_e ed_mpls_op;
+  bit [7:0] ed_ttl;
+  bit [11:0] ed_vid;
   bit cmp_skip[$];  // 1 = byte not compared (trap header timestamp)
   ita_pkg::drop_reason_e reason;  // DROP_NONE, or the copy's own drop (transmit disabled)
   // A drop the model cannot time (admission of the copy, buffer exhaustion) may take it.
@@ -65,6 +71,11 @@ class ita_mdl_copy;
     state       = CS_PENDING;
     rx_seq      = 0;
     t_first     = 0;
+    ed_vlan_op  = ita_pkg::VOP_NONE;
+    ed_vlan1_op = ita_pkg::VOP_NONE;
+    ed_mpls_op  = ita_pkg::MOP_NONE;
+    ed_ttl      = '0;
+    ed_vid      = '0;
   endfunction
 
   function bit delivered();

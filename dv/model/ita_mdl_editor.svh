@@ -12,8 +12,18 @@
 // and, when routed, by the rewrite half of its next hop.
 class ita_mdl_editor;
   typedef byte unsigned bytes_t[$];
-  ita_mdl_cfg    cfg;
-  ita_mdl_tables tbl;
+  ita_mdl_cfg               cfg;
+  ita_mdl_tables            tbl;
+  // The edits the last edit() applied (the packet editor chapter, "Trace records": an
+  // operation that does not apply is VOP_NONE / MOP_NONE): outer and inner tag operation,
+  // MPLS operation, the TTL written (first label where labels are pushed or swapped, else the
+  // IP TTL or hop limit of the decrement, else 0) and the outer VID on egress (0 untagged;
+  // a copy to the CPU port, not edited, has 0).
+  ita_pkg::vlan_op_e        ap_vlan_op;
+  ita_pkg::vlan_op_e        ap_vlan1_op;
+  ita_pkg::mpls_op_e        ap_mpls_op;
+  bit                [ 7:0] ap_ttl;
+  bit                [11:0] ap_vid;
 
   function new(ita_mdl_cfg c, ita_mdl_tables t);
     cfg = c;
@@ -47,8 +57,20 @@ class ita_mdl_editor;
         c.exp_data.push_back(h[i]);
         c.cmp_skip.push_back(i >= 8 && i < 12);
       end
+      c.ed_vlan_op  = ita_pkg::VOP_NONE;
+      c.ed_vlan1_op = ita_pkg::VOP_NONE;
+      c.ed_mpls_op  = ita_pkg::MOP_NONE;
+      c.ed_ttl      = '0;
+      // The editor's record gives 0 on the CPU port (the chapter: the trapped frame's tag
+      // is not reported)
+      c.ed_vid      = '0;
     end else begin
-      d = edit(d, x.pr, c.rw);
+      d             = edit(d, x.pr, c.rw);
+      c.ed_vlan_op  = ap_vlan_op;
+      c.ed_vlan1_op = ap_vlan1_op;
+      c.ed_mpls_op  = ap_mpls_op;
+      c.ed_ttl      = ap_ttl;
+      c.ed_vid      = ap_vid;
     end
     foreach (d[i]) begin
       c.exp_data.push_back(d[i]);
@@ -95,6 +117,11 @@ class ita_mdl_editor;
     int unsigned p_in;
     bit ip_edit;
     bit [7:0] ip_ttl_new;
+    ap_vlan_op  = ita_pkg::VOP_NONE;
+    ap_vlan1_op = ita_pkg::VOP_NONE;
+    ap_mpls_op  = ita_pkg::MOP_NONE;
+    ap_ttl      = '0;
+    ap_vid      = pr.present[ita_pkg::HDR_VLAN0] ? pr.vlan0_tci[11:0] : '0;
     if (rw.vlan_op == ita_pkg::VOP_NONE && rw.vlan1_op == ita_pkg::VOP_NONE && !rw.routed) return d;
     n = tbl.get_nhop(rw.routed ? int'(rw.nhop) : 0);
     has_t0 = pr.present[ita_pkg::HDR_VLAN0];
@@ -144,6 +171,11 @@ class ita_mdl_editor;
       end
     end
     foreach (tags[i]) put32(o, tags[i]);
+    ap_vid = (tags.size() > 0) ? tags[0][11:0] : '0;
+    if (op0 == ita_pkg::VOP_PUSH || (has_t0 && op0 inside {ita_pkg::VOP_POP, ita_pkg::VOP_REWRITE}))
+      ap_vlan_op = op0;
+    if (op1 == ita_pkg::VOP_PUSH || (has_t1 && op1 inside {ita_pkg::VOP_POP, ita_pkg::VOP_REWRITE}))
+      ap_vlan1_op = op1;
     // EtherType and MPLS
     has_m = pr.present[ita_pkg::HDR_MPLS0];
     bottom = !pr.present[ita_pkg::HDR_MPLS1];
@@ -189,6 +221,9 @@ class ita_mdl_editor;
     endcase
     put16(o, et);
     foreach (lbl_front[i]) put32(o, lbl_front[i]);
+    ap_mpls_op = mop;
+    if (mop inside {ita_pkg::MOP_PUSH, ita_pkg::MOP_SWAP}) ap_ttl = lbl_front[0][7:0];
+    else if (ip_edit) ap_ttl = ip_ttl_new;
     // Tail, with the IP edits
     begin
       int unsigned tail0;

@@ -148,6 +148,11 @@ class ita_mdl_resolver;
     d.src_port = 4'(src);
     has_mpls = pr.present[ita_pkg::HDR_MPLS0];
     is_ip = pr.present[ita_pkg::HDR_IPV4] || pr.present[ita_pkg::HDR_IPV6];
+    // Every descriptor carries the ingress VID and the traffic class (the chapter's
+    // "Descriptor fields"), also one that a row before the VLAN checks drops or directs.
+    d.tc = traffic_class(pr, src);
+    d.vid = 12'(ingress_vid(pr, src));
+    d.prio_tag = pr.present[ita_pkg::HDR_VLAN0] && (pr.vlan0_tci[11:0] == 12'd0);
     // 1. malformed
     row = ROW_MALFORMED;
     if (pr.malformed) return drop(d, ita_pkg::DROP_MALFORMED);
@@ -170,12 +175,9 @@ class ita_mdl_resolver;
       end
       return d;
     end
-    d.tc = traffic_class(pr, src);
     d.rw.vlan_pcp = frame_pri(pr, src);
     vid = ingress_vid(pr, src);
     vid_seen = vid;
-    d.vid = 12'(vid);
-    d.prio_tag = pr.present[ita_pkg::HDR_VLAN0] && (pr.vlan0_tci[11:0] == 12'd0);
     d.rw.vlan_vid = 12'(vid);
     d.dst_queue = 3'(tc_to_queue(d.tc));
     // 4., 5. VLAN

@@ -18,6 +18,7 @@ class ita_mdl_switch;
   ita_mdl_replicator rep;
   ita_mdl_editor     ped;
   ita_mdl_learn      learn;
+  ita_mdl_trace      trc;  // the packet tracer's records of traced frames
   // The view of a deferred prediction is this many cycles after its lookups (the exact-match
   // chapter: a lookup sees the writes executed up to two cycles after it is presented).
   localparam longint unsigned VIEW_AFTER_LKP = 2;
@@ -36,6 +37,7 @@ class ita_mdl_switch;
     rep = new(cfg, tbl);
     ped = new(cfg, tbl);
     learn = new(cfg, tbl);
+    trc = new(cfg, tbl);
     learn_errored = 1'b1;
     lossy = 1'b1;
   endfunction

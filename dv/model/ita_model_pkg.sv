@@ -7,7 +7,8 @@
 // (action resolution and reason codes), ita_mdl_copy (one output of a frame), ita_mdl_expect
 // (one prediction: a drop or the copies), ita_mdl_replicator (group copies), ita_mdl_editor
 // (edited bytes of a copy), ita_mdl_counters (expected counters), ita_mdl_switch (the whole
-// pipeline) and ita_mdl_irq (interrupt registers).
+// pipeline), ita_mdl_irq (interrupt registers), ita_mdl_trace (the packet tracer's records of
+// a traced frame) and ita_mdl_capture (the capture buffer's trigger and records).
 package ita_model_pkg;
   `include "ita_mdl_cfg.svh"
   `include "ita_frame.svh"
@@ -20,6 +21,8 @@ package ita_model_pkg;
   `include "ita_mdl_replicator.svh"
   `include "ita_mdl_editor.svh"
   `include "ita_mdl_counters.svh"
+  `include "ita_mdl_trace.svh"
+  `include "ita_mdl_capture.svh"
   `include "ita_mdl_switch.svh"
   `include "ita_mdl_irq.svh"
 endpackage : ita_model_pkg

@@ -252,6 +252,11 @@ module ita_tb_top;
         x = new(CFG);
         t = x;
       end
+      "table_range": begin
+        ita_test_table_range x;
+        x = new(CFG);
+        t = x;
+      end
       "interrupts": begin
         ita_test_interrupts x;
         x = new(CFG);
@@ -294,6 +299,16 @@ module ita_tb_top;
       end
       "counters": begin
         ita_test_counters x;
+        x = new(CFG);
+        t = x;
+      end
+      "trace": begin
+        ita_test_trace x;
+        x = new(CFG);
+        t = x;
+      end
+      "capture": begin
+        ita_test_capture x;
         x = new(CFG);
         t = x;
       end

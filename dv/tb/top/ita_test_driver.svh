@@ -29,10 +29,10 @@
 // highest occupancy of 0; the buffer's highest occupancy is at least every queue's, and not 0
 // when frames were enqueued. The exact highest values are not predicted here (a frame that
 // an empty queue passes straight to its dequeue may never show in the queue's occupancy).
+// 7. A traced inject frame read back through the driver's tracer functions (ita_trace_ctrl,
+//    ita_trace_status, ita_trace_read) against the model's records (traced_frame()).
 // Read only (answer OKAY, values not checked): the counters of the replicator and of the
-// exact-match maintenance, which the frames of this test do not produce. Not there: the
-// traced-frame read-back of the driver, which waits for the packet tracer (its place is
-// marked in the class).
+// exact-match maintenance, which the frames of this test do not produce.
 // Plusargs: +frames=N per phase (default 200).
 import "DPI-C" function int ita_dpi_cmd(
   input int op,
@@ -82,6 +82,9 @@ class ita_test_driver extends ita_test_base;
   localparam int CMD_EM_CNT = 13;
   localparam int CMD_MC_CNT = 14;
   localparam int CMD_MC_DROP_CNT = 15;
+  localparam int CMD_TRC_CTRL = 16;
+  localparam int CMD_TRC_STATUS = 17;
+  localparam int CMD_TRC_READ = 18;
   localparam int WM_BUFFER = 'hFFFF;
   localparam bit [47:0] MAC_DRV = 48'h02_d0_00_00_00_01;
   localparam int unsigned DST_PORT = 1;
@@ -151,6 +154,7 @@ class ita_test_driver extends ita_test_base;
     ita_pkg::trap_reason_e tr;
     ita_pkg::irq_bit_e ib;
     ita_pkg::em_evt_e ev;
+    ita_pkg::trc_stage_e st;
     hdr("REG_ID", ita_regs_pkg::REG_ID);
     hdr("REG_VERSION", ita_regs_pkg::REG_VERSION);
     hdr("REG_CONFIG0", ita_regs_pkg::REG_CONFIG0);
@@ -249,6 +253,13 @@ class ita_test_driver extends ita_test_base;
       if (ev == ev.last()) break;
       ev = ev.next();
     end
+    st = st.first();
+    forever begin
+      hdr(st.name(), st);
+      if (st == st.last()) break;
+      st = st.next();
+    end
+    hdr("NUM_TRC_STAGES", ita_pkg::NUM_TRC_STAGES);
     $display("%s: register header: %0d names compared with the RTL packages", name, hdr_checked);
   endfunction
 
@@ -453,8 +464,62 @@ class ita_test_driver extends ita_test_base;
     count = int'(r[1]);
   endtask
 
-  // The traced-frame read-back of the driver belongs here once the packet tracer exists
-  // (chapter "Observability unit": the tracer is a later part of the unit). Not written.
+  // 7. A traced frame read back through the driver (chapter "Packet tracer"): the tracer
+  // cleared and enabled in stop mode (ita_trace_ctrl), one inject frame with the trace flag
+  // in pipeline mode as if received on a MAC port, to MAC_DRV, drained; the status
+  // (ita_trace_status): WPTR and WRITTEN the model's record count, COMPLETE 1, nothing lost;
+  // every slot below WPTR read by ita_trace_read and compared with the model's records
+  // (ita_mdl_trace::compare).
+  local task traced_frame();
+    longint r[3];
+    int a[8];
+    ita_frame f;
+    ita_mdl_expect x;
+    ita_mdl_trace_rec exp[$];
+    ita_mdl_trace_rec got[$];
+    string msgs[$];
+    int unsigned n;
+    int unsigned src;
+    src = (DST_PORT + 1) % env.cfg.nports;
+    a   = '{1, 0, 1, 0, 0, 0, 0, 0};
+    call_ok("ita_trace_ctrl", CMD_TRC_CTRL, a, r);
+    f = frame_to(src, MAC_DRV, 120);
+    f.src_port = env.cfg.cpu_port;
+    f.inj_mode = ita_pkg::INJ_PIPELINE;
+    f.inj_port = src;
+    f.inj_queue = 0;
+    f.trace = 1'b1;
+    f.trace_id = 16'h5a01;
+    x = env.send(f);
+    phase_drain("traced frame");
+    env.mdl.trc.records(x, exp);
+    a = '{0, 0, 0, 0, 0, 0, 0, 0};
+    call_ok("ita_trace_status", CMD_TRC_STATUS, a, r);
+    n = int'(r[0] & 'hffff);
+    $display("%s: traced frame: %0d records predicted; WPTR %0d WRITTEN %0d COMPLETE %0d %s", name,
+             exp.size(), n, r[1] & 'hffff_ffff, r[1] >> 32,
+             $sformatf("LOST_FULL %0d LOST_BUSY %0d", r[2] & 'hffff_ffff, r[2] >> 32));
+    if (n != exp.size() || (r[1] & 'hffff_ffff) != exp.size() || (r[1] >> 32) != 1 || r[2] != 0)
+      fail("traced frame: tracer status differs from the model's records");
+    for (int unsigned s = 0; s < n && s < env.cfg.cfg.TRACE_RECORDS; s++) begin
+      bit [127:0] w;
+      a = '{int'(s), 0, 0, 0, 0, 0, 0, 0};
+      call_ok("ita_trace_read", CMD_TRC_READ, a, r);
+      w = '0;
+      w[63:0] = r[0];
+      w[79:64] = r[1][15:0];
+      w[83:80] = r[1][19:16];
+      w[84] = r[1][20];
+      w[85] = r[1][21];
+      w[127:96] = r[2][31:0];
+      if (!w[85]) fail($sformatf("traced frame: slot %0d reads VALID 0", s));
+      got.push_back(ita_mdl_trace_rec::from_word(w, s));
+    end
+    if (env.mdl.trc.compare(exp, got, msgs) != 0) begin
+      foreach (msgs[i]) $display("%s: traced frame: %s", name, msgs[i]);
+      fail("traced frame: records read by the driver differ from the model's");
+    end
+  endtask
 
   // ---------------------------------------------------------------------------------------
   virtual task body();
@@ -589,6 +654,7 @@ class ita_test_driver extends ita_test_base;
     void'(between("snapshot under traffic", live2, dut, model_copy()));
     snap_status(busy, count);
     if (count != 2) fail($sformatf("snapshot status: count %0d, expected 2", count));
+    traced_frame();
     check_counters(1'b1);
 
     // Counters that the frames of this test do not produce: the driver's reads answer OKAY.

@@ -42,6 +42,11 @@ enum {
   CMD_EM_CNT = 13,      /* a0 event, a1 clear                             -> rc, pkts */
   CMD_MC_CNT = 14,      /* a0 kind, a1 qid, a2 clear                      -> rc, pkts, bytes */
   CMD_MC_DROP_CNT = 15, /* a0 reason, a1 clear                            -> rc, pkts, bytes */
+  CMD_TRC_CTRL = 16,    /* a0 en, a1 wrap, a2 clear                       -> rc */
+  CMD_TRC_STATUS = 17,  /*        -> rc, wptr | wrapped << 16 | full << 17,
+                           written | complete << 32, lost_full | lost_busy << 32 */
+  CMD_TRC_READ = 18,    /* a0 slot -> rc, data, id | stage << 16 | last << 20 | valid << 21,
+                           ts */
   CMD_STOP = 99         /* ends the driver thread */
 };
 
@@ -103,6 +108,8 @@ static void run_cmd(const ita_dev_t *dev, int op, const uint32_t *a) {
   uint32_t cur = 0u;
   uint64_t n = 0u;
   ita_mac_entry_t e;
+  ita_trace_status_t tst;
+  ita_trace_rec_t trec;
   g_res[0] = 0;
   g_res[1] = 0;
   g_res[2] = 0;
@@ -164,6 +171,24 @@ static void run_cmd(const ita_dev_t *dev, int op, const uint32_t *a) {
       break;
     case CMD_MC_DROP_CNT:
       g_rc = ita_mc_drop_counter(dev, a[0], (int)a[1], &c);
+      break;
+    case CMD_TRC_CTRL:
+      g_rc = ita_trace_ctrl(dev, (int)a[0], (int)a[1], (int)a[2]);
+      break;
+    case CMD_TRC_STATUS:
+      memset(&tst, 0, sizeof(tst));
+      g_rc = ita_trace_status(dev, &tst);
+      g_res[0] = (int64_t)(tst.wptr | (tst.wrapped ? 1u << 16 : 0u) | (tst.full ? 1u << 17 : 0u));
+      g_res[1] = (int64_t)(((uint64_t)tst.complete << 32) | tst.written);
+      g_res[2] = (int64_t)(((uint64_t)tst.lost_busy << 32) | tst.lost_full);
+      break;
+    case CMD_TRC_READ:
+      memset(&trec, 0, sizeof(trec));
+      g_rc = ita_trace_read(dev, a[0], &trec);
+      g_res[0] = (int64_t)trec.data;
+      g_res[1] = (int64_t)(trec.id | (trec.stage << 16) | (trec.last ? 1u << 20 : 0u) |
+                           (trec.valid ? 1u << 21 : 0u));
+      g_res[2] = (int64_t)trec.ts;
       break;
     default:
       g_rc = ITA_ERR_ARG;
@@ -343,14 +368,15 @@ static const hdr_entry_t hdr_table[] = {
     E(TBL_QM_QUEUE), E(TBL_QM_PD), E(TBL_SCH_QUEUE), E(TBL_SCH_PORT), E(TBL_SCH_STATE),
     E(TBL_PED_NHOP), E(TBL_OBS_PORT_CNT), E(TBL_OBS_Q_CNT), E(TBL_OBS_DROP_CNT),
     E(TBL_OBS_MC_CNT), E(TBL_OBS_MC_DROP), E(TBL_OBS_EM_CNT), E(TBL_OBS_HIST), E(TBL_OBS_WM),
-    E(TBL_OBS_CTRL),
+    E(TBL_OBS_CTRL), E(TBL_OBS_CAP_CFG), E(TBL_OBS_CAP_META), E(TBL_OBS_CAP_BYTES),
+    E(TBL_OBS_TRC_CTRL), E(TBL_OBS_TRC_REC),
     /* Drop reasons */
     E(DROP_NONE), E(DROP_ING_OVERFLOW), E(DROP_RUNT), E(DROP_OVERSIZE), E(DROP_MAC_ERROR),
     E(DROP_RX_DISABLED), E(DROP_MALFORMED), E(DROP_UNKNOWN_VLAN), E(DROP_VLAN_FILTER),
     E(DROP_SAME_PORT), E(DROP_DISCARD_ENTRY), E(DROP_NO_ROUTE), E(DROP_TTL_EXPIRED),
     E(DROP_ADMISSION), E(DROP_BUF_EXHAUSTED), E(DROP_NO_DESCRIPTOR), E(DROP_EMPTY_GROUP),
     E(DROP_NEXT_HOP), E(DROP_IP_EXCEPTION), E(DROP_TX_DISABLED), E(DROP_INJECT_HEADER),
-    E(DROP_SRC_DISCARD),
+    E(DROP_SRC_DISCARD), E(DROP_TX_ABORT_RESET), E(DROP_TX_ABORT_BAD),
     /* Trap and copy reasons */
     E(TRAP_NONE), E(TRAP_RESERVED_MC), E(TRAP_EM_ENTRY), E(TRAP_TTL_EXPIRED), E(TRAP_ROUTE),
     E(TRAP_ROUTER_MAC), E(TRAP_COPY), E(TRAP_INJECT_DIRECTED), E(TRAP_NO_ROUTE),
@@ -362,7 +388,10 @@ static const hdr_entry_t hdr_table[] = {
     E(IRQ_OBS_CAPTURE), E(IRQ_OBS_TRACE), E(IRQ_MCR_DROP),
     /* Exact-match maintenance events */
     E(EMEV_LEARN_INSERT), E(EMEV_LEARN_MOVE), E(EMEV_LEARN_FAIL), E(EMEV_LEARN_QFULL),
-    E(EMEV_LEARN_DUP), E(EMEV_AGE_OUT)};
+    E(EMEV_LEARN_DUP), E(EMEV_AGE_OUT),
+    /* Packet-trace stages */
+    E(TRC_ING), E(TRC_PRS), E(TRC_EM), E(TRC_LPM), E(TRC_RSV), E(TRC_BM), E(TRC_MCR),
+    E(TRC_ENQ), E(TRC_DEQ), E(TRC_EDIT), E(TRC_TX), E(NUM_TRC_STAGES)};
 
 #undef E
 #undef EV
