@@ -339,11 +339,9 @@ Run by the designer in this revision:
 * The top-level ``mc_random`` (random unicast, flood, group, mirror and copy-to-CPU traffic
   with back-pressure and pause, against the model), Lab-min, started by hand from the build of
   ``make test TB=top CFG=lab``: seed 43 with 1,500 frames passed; seed 53 with 1,500 frames
-  (the registered run) failed in the bench's scoreboard on frames with two copies in one queue
-  (a list entry for the CPU port and the copy to the CPU port, both queue 0): the switch sends
-  them in the order of `Candidates and copy order`_ (list entry first) and the scoreboard
-  expected the CPU copy first; every counter, the replicator's included, equal to the model's
-  and every cell free at quiescence in both runs.
+  (the registered run) failed in the bench's scoreboard; every counter, the replicator's
+  included, equal to the model's and every cell free at quiescence in both runs. The failure
+  is located in the scoreboard, not in this unit (next item).
 * ``make test TB=top CFG=lab`` (the unicast runs registered at that time, which also flood):
   passed.
 * The priority-tag rule of the list entry's tag operation (the descriptor's ``prio_tag``),
@@ -353,6 +351,36 @@ Run by the designer in this revision:
   priority-tagged flooded frames whose copies to tagged ports carry the rewritten tag (the
   ingress VID) while the reference model still keeps the priority tag (the former rule); the
   model has to take the rule above.
+* ``mc_random``, Lab-min, seed 53, located. The failing frames (ids 112, 215, 495, 921 among
+  them) have a list entry for the CPU port (queue 0 or 1), a mirror copy to the CPU port in
+  queue 3 and a copy to the CPU. Display probes in a copy of the tree (the replicator's
+  ``o_copy`` when taken, the queue manager's enqueues and dequeues of the CPU port, the
+  scoreboard's choice for each CPU-port frame) showed, for each such frame, the requests in
+  the order of `Candidates and copy order`_ (list entries, the mirror copy to queue 3 with
+  trap reason 0, the copy to the CPU with ``TRAP_COPY``), enqueued in that order, as the
+  model predicts; the CPU port then dequeued queue 3 first. The list entry's and the mirror
+  copy's frames on the CPU port are byte for byte the same (the trap header with reason 0,
+  the frame unedited), and the scoreboard took the mirror copy's frame for the list entry in
+  queue 0; the copies it then had to skip in queue 0 came later as out-of-order errors, and
+  the list entry's frame was compared with the copy to the CPU (byte 0: 0 where 6 was due).
+  The scoreboard now takes each CPU-port frame for its copy in the queue of its dequeue (the
+  verification chapter, "Scoreboard"). With it, on a build of the committed tree with the
+  changed scoreboard and tests (each run by its make target): ``make test TB=top CFG=lab``,
+  19 of 19 runs passed, among them ``mc_random`` (seed 53: 0 errors, 435 CPU-port frames
+  taken by their queue, 80 copies to the CPU, all received with ``TRAP_COPY``),
+  ``mc_random_s2`` (seed 101: 98), ``mc_random_s3`` (seed 103: 101) and
+  ``mc_random_mircpu`` (seed 107, the mirror port on the CPU port: 58; 388 CPU-port frames
+  taken by their queue); ``edits`` among them passed too (the priority-tag item above).
+  Edge-switch: ``mc_random`` (131 copies to the CPU),
+  ``mc_random_mircpu`` (155; 730 CPU-port frames taken by their queue) and ``mc_target`` (0
+  ingress drops, 16,000 copies delivered, 0 lost), ``mc_random_s2`` (157) and
+  ``mc_random_s3`` (157) passed, every cell free and every counter equal at the end; in none
+  of these Edge-switch runs but ``mc_random_mircpu`` is the mirror port the CPU port. Not run
+  on this build: the other Edge-switch runs of ``make test TB=top``.
+* A deliberate test bug, applied to a copy of the tree (never a switch in the design): the
+  copy to the CPU sent to queue ``dst_queue`` xor 1. Lab-min ``mc_random`` (seed 53) failed
+  on it from its first such frame, by the scoreboard's queue check on the CPU port ("left
+  from queue 2, predicted in queue 3").
 * Not run: a unit testbench of the replicator (none exists yet); coverage; formal proofs. The
   claim of a table read of the list under a candidate read in every cycle is not exercised by
   any run.

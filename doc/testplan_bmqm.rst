@@ -452,8 +452,9 @@ the same way:
    * - ``mcast``
      - bmqm, 31, 1,500, ``+mc_pct=50``; bmqm_pd, 59, 800, ``+mc_pct=60``
      - The phases of ``random`` with half the frames (60 % in ``bmqm_pd``) made multicast
-       kinds, except in 10,000 of every 40,000 cycles (so that the descriptor-to-enqueue
-       goal of ``random`` finds an enqueue stage free of copies), over replication
+       kinds, except the last 60 frames of every phase (so that the descriptor-to-enqueue
+       goal of ``random`` finds an enqueue stage free of copies, in a phase of each kind of
+       descriptor delays, the long ones that the measurement needs included), over replication
        lists written through ``TBL_MCR_LIST`` before the traffic (Lab-min: all 32 entries;
        Edge-switch: entries 0 to 191 and the last 64, so that groups wrap at the end of the
        list RAM; 4 % of the entries name a port above ``NPORTS``), 8 entries read back, an
@@ -593,6 +594,17 @@ that figure (``smoke``, ``random``, ``mcast``) ran again on both configurations.
   (382 frames to the replicator, 1,646 copies enqueued and read back, ``TBL_MCR_STATUS``
   equal to the model's counts, no leak).
 
+The ``mcast`` stimulus since: the windows without multicast kinds are the last 60 frames of
+every phase instead of 10,000 of every 40,000 cycles, so that each kind of descriptor delays
+(the long ones among them) has such a window whatever the run's length in cycles. Then
+``make test TB="bmqm bmqm_pd"`` (both configurations, the committed tree with this bench
+change): 31 of 31 runs passed, ``bmqm/edge/mcast`` and both ``smoke`` runs included (the
+replicator's ``o_init_done`` after 4,097 and 33 cycles). ``mcast`` descriptor to enqueue 4
+cycles, minimum and maximum, over 11 samples (Edge-switch, 105,182 cycles, 434 frames to the
+replicator, 1,968 copies enqueued and read back with one dereference each) and 68 (Lab-min,
+463 frames, 1,876 copies); ``bmqm_pd`` ``mcast``: 11 samples, 310 copies dropped with
+``DROP_NO_DESCRIPTOR``; ``TBL_MCR_STATUS`` equal to the model's counts in all three.
+
 Figures printed by these runs (each a minimum and maximum equal to the chapter's figure,
 ``make test TB=bmqm``, both configurations): descriptor to enqueue 4 cycles (``smoke``,
 ``random``), last word to enqueue 5 and 6 with a flush cycle (``smoke``), join to the
@@ -726,10 +738,11 @@ dispatcher chapter (Function, Pipeline and latency, Resets, Tables) and the shar
   * bytes 12-15: zero.
 
   Multi-byte fields are most significant byte first.
-* **Transmit events.** ``o_evt_tx`` comes exactly ``RD_LAT`` + 2 (5) cycles after a sent
-  frame's final read (response, editor stage, dispatcher register), with ``idx`` = port and
-  ``bytes`` = the stream length (the length, plus 16 on the CPU port). No ``o_evt_tx`` comes
-  in any other cycle.
+* **Transmit events.** ``o_evt_tx`` comes from the transmit side, after the MAC took a sent
+  frame's last beat, with ``idx`` = port and ``bytes`` = the stream length (the edited
+  length, plus 16 on the CPU port); its bounds, the aborts and the trace records are checked
+  as the test plan of the packet editor lists them. No ``o_evt_tx`` comes for any other
+  frame.
 * **Stream rules** (every MAC monitor):
 
   * a beat that was not taken stays unchanged;
@@ -903,8 +916,8 @@ Not covered
 * MAC clocks faster than nominal: the fastest MAC clock in any run is 390.625 MHz.
 * The real buffer manager: it is a model here. Its read path and bank conflicts are checked
   by the BM/QM bench; its throughput by neither bench.
-* The editor and the shifter: see the test plan of the packet editor. ``rewrite_t.trap_hdr`` is not consulted by the unit and not varied by the
-  bench.
+* The editor and the shifter: see the test plan of the packet editor. ``rewrite_t.trap_hdr``
+  is not consulted by the unit and not varied by the bench.
 * The spacing of reads beyond the egress credits (after the first 4 reads on Edge-switch,
   8 on Lab-min): those wait for the gearbox to return credits, which the chapter does not
   time; only the absence of underrun is checked for them.

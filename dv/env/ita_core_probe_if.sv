@@ -17,6 +17,7 @@
 //   q_busy   : per port, some queue of the port holds a packet not yet dequeue-requested (the
 //              queue manager's per-queue packet counts to the scheduler)
 //   q_ne     : per global queue id, the queue holds a packet not yet dequeue-requested
+//   deq      : the queue manager's dequeue response (port, queue and the packet descriptor)
 interface ita_core_probe_if (
     input logic clk
 );
@@ -43,4 +44,5 @@ interface ita_core_probe_if (
   logic                                 eg_bp;
   logic                   [  PORTS-1:0] q_busy;
   logic                   [PORTS*8-1:0] q_ne;
+  ita_pkg::deq_rsp_t                    deq;
 endinterface : ita_core_probe_if

@@ -118,6 +118,7 @@ class ita_env;
       cpu.run();
       forward(cpu.out);
       core_mon.run();
+      sb.watch_cpu_deq(ita_tb_vifs::probe);
       stack_cov();
       watch_em_writes();
       watch_lpm_commits();

@@ -9,7 +9,15 @@
 // architecture chapter, "Ordering"), so the two are listed apart. egress() finds a received
 // frame by its tag, takes the pending copy of that frame for the port (the one whose bytes
 // match, where a frame has several copies for one port) and checks bytes, abort flag and
-// order; copies ahead of it in its order list are lost copies: allowed only when the
+// order. Copies of one frame to one port with the same bytes in different queues (a list
+// entry and a mirror copy to the CPU port, where frames leave unedited) cannot be told apart
+// at egress: the frame is taken for one of them, and when a copy later found still ahead in
+// its order list has such a received sibling, the two are swapped where the order allows
+// (rebind()). On the CPU port the queue is known: watch_cpu_deq() notes the queue of every
+// dequeue to the CPU port by the frame's ingress port and timestamp, which the trap header
+// carries, and the frame is taken for its copy in that queue (an error if it has none there;
+// outside resets, a CPU-port frame whose header names no noted dequeue is an error too).
+// Copies ahead of the one taken in its order list are lost copies: allowed only when the
 // prediction says a drop the model cannot time may take them (may_lose), and each is
 // reconciled with the switch's drop counters at the end. A lost copy that arrives later is an
 // order error. finish() ends the run: every copy still pending is lost (the same rule), and
@@ -82,6 +90,14 @@ class ita_scoreboard;
   int unsigned got_n[int unsigned];
   // Frames seen per egress port, in arrival order (every frame, matched or not)
   longint unsigned rx_count[int unsigned];
+  // Per order list (okey), the port's frame count (rx_seq) of the copy received last from it;
+  // how many copies took the place of a same-bytes copy of their frame (rebind())
+  longint unsigned last_rx_seq[int unsigned];
+  longint unsigned rebound;
+  // Queues of the dequeues to the CPU port, in order, by ingress port and timestamp
+  int unsigned cpu_deq_q[bit [39:0]][$];
+  longint unsigned cpu_deq_n;  // CPU-port frames whose queue was known from their dequeue
+  ita_mdl_copy by_queue[$];  // copies taken by their queue where a same-bytes sibling was pending
 
   function new(ita_mdl_switch m);
     mdl              = m;
@@ -109,6 +125,30 @@ class ita_scoreboard;
     touched_total    = 0;
     lost_touched     = 0;
     withdrawn        = 0;
+    rebound          = 0;
+    cpu_deq_n        = 0;
+  endfunction
+
+  // Notes the queue of every dequeue to the CPU port (the queue manager's dequeue response),
+  // keyed by the frame's ingress port and ingress timestamp: its frames leave on the trap
+  // stream in dequeue order, unedited, behind a trap header that carries both.
+  task watch_cpu_deq(virtual ita_core_probe_if vif);
+    forever begin
+      @(posedge vif.clk);
+      // A core reset restarts the timestamps and ends every frame in flight.
+      if (!vif.rst_n) cpu_deq_q.delete();
+      else if (vif.deq.vld && int'(vif.deq.port) == mdl.cfg.cpu_port)
+        cpu_deq_q[{8'(vif.deq.pkt.src_port), 32'(vif.deq.pkt.ts_in)}].push_back(vif.deq.queue);
+    end
+  endtask
+
+  // The queue of a frame received on the CPU port, from its dequeue; -1 when none was noted.
+  local function int cpu_queue(ita_frame got);
+    bit [39:0] key;
+    if (got.data.size() < ita_pkg::TRAP_HDR_B) return -1;
+    key = {got.data[1], got.data[8], got.data[9], got.data[10], got.data[11]};
+    if (!cpu_deq_q.exists(key) || cpu_deq_q[key].size() == 0) return -1;
+    return int'(cpu_deq_q[key].pop_front());
   endfunction
 
   // Starts a new phase after a reset: copies still pending are lost (allowed where the
@@ -144,6 +184,9 @@ class ita_scoreboard;
     row_count.delete();
     trap_by_reason.delete();
     copies_by_kind.delete();
+    last_rx_seq.delete();
+    cpu_deq_q.delete();
+    by_queue.delete();
   endfunction
 
   function void error(string msg);
@@ -188,6 +231,76 @@ class ita_scoreboard;
       while (i > 0 && order_q[k][i-1].parent.frm.id > x.frm.id) i--;
       order_q[k].insert(i, c);
     end
+  endfunction
+
+  // Index of c in its frame's copy list.
+  static function int copy_idx(ita_mdl_copy c);
+    foreach (c.parent.copies[i]) if (c.parent.copies[i] == c) return i;
+    return -1;
+  endfunction
+
+  // Where s goes back into its order list k: after the copies of earlier frames and those of
+  // its own frame that come before it in the frame's copy order.
+  local function int back_at(int unsigned k, ita_mdl_copy s);
+    int n;
+    int i;
+    n = order_q[k].size();
+    i = copy_idx(s);
+    while (n > 0) begin
+      ita_mdl_copy z;
+      z = order_q[k][n-1];
+      if (z.parent.frm.id < s.parent.frm.id) break;
+      if (z.parent == s.parent && copy_idx(z) < i) break;
+      n--;
+    end
+    return n;
+  endfunction
+
+  local function bit taken_by_queue(ita_mdl_copy s);
+    foreach (by_queue[i]) if (by_queue[i] == s) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static function bit same_bytes(ita_mdl_copy a, ita_mdl_copy b);
+    return (a.exp_data == b.exp_data) && (a.cmp_skip == b.cmp_skip);
+  endfunction
+
+  // y, a pending copy, is ahead of the copy that has just left in y's order list, so y is lost,
+  // unless the egress frame taken earlier for a copy s of the same frame to the same port with
+  // the same bytes, in another order list, was in fact y (the egress frame does not say its
+  // queue). That holds when nothing left from y's list after s did: then y takes s's place as
+  // received, and s is pending again at its place in its list when nothing left from s's list
+  // after it either, else s is the lost one. Returns 1 when y took s's place.
+  local function bit rebind(ita_mdl_copy y);
+    ita_mdl_expect x;
+    int unsigned   ky;
+    if (y.optional) return 1'b0;
+    x  = y.parent;
+    ky = okey(y);
+    foreach (x.copies[i]) begin
+      ita_mdl_copy s;
+      int unsigned ks;
+      s  = x.copies[i];
+      ks = okey(s);
+      if (s == y || s.optional || s.port != y.port || ks == ky) continue;
+      if (s.state != ita_mdl_copy::CS_RECEIVED || !same_bytes(s, y)) continue;
+      if (s.port == mdl.cfg.cpu_port && taken_by_queue(s)) continue;
+      if (last_rx_seq.exists(ky) && last_rx_seq[ky] > s.rx_seq) continue;
+      y.state = ita_mdl_copy::CS_RECEIVED;
+      y.rx_seq = s.rx_seq;
+      y.t_first = s.t_first;
+      last_rx_seq[ky] = s.rx_seq;
+      rebound++;
+      if (last_rx_seq.exists(ks) && last_rx_seq[ks] == s.rx_seq) begin
+        s.state = ita_mdl_copy::CS_PENDING;
+        order_q[ks].insert(back_at(ks, s), s);
+        x.update_state();
+      end else begin
+        mark_lost(s, $sformatf("its frame taken for %s", y.brief()));
+      end
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // A decided prediction's copies join their order lists at the place of the frame id
@@ -305,6 +418,7 @@ class ita_scoreboard;
     int unsigned k;
     string why;
     longint unsigned seq;
+    int hq;
     if (!rx_count.exists(got.dst_port)) rx_count[got.dst_port] = 0;
     seq = rx_count[got.dst_port]++;
     t   = got.tag();
@@ -385,30 +499,52 @@ class ita_scoreboard;
     // The copy whose bytes match, else the first one for the port (its difference reported).
     // Copies of one frame to one port in different queues can have the same bytes (a mirror
     // copy and the forwarded frame, a list entry and a mirror copy to the CPU port): the frame
-    // does not say its queue, so a matching copy at the head of its order list is taken first,
-    // and among several such the one in the higher queue (strict priority serves it first).
+    // does not say its queue, so of the matching copies the one with the fewest copies ahead of
+    // it in its order list is taken (those ahead would be lost: the fewest losses), and among
+    // several such the one in the higher queue; rebind() corrects the choice when a later frame
+    // shows that the other one left here.
+    // On the CPU port only the copies in the queue of its dequeue are taken.
+    hq = (got.dst_port == mdl.cfg.cpu_port) ? cpu_queue(got) : -1;
+    if (hq >= 0) cpu_deq_n++;
+    // The trap header's ingress port and timestamp are the dequeued descriptor's; outside
+    // resets (which clear the notes) every CPU-port frame finds its dequeue by them.
+    if (got.dst_port == mdl.cfg.cpu_port && hq < 0 && !tolerant && !abort_ok && !x.touched)
+      error($sformatf(
+            "port %0d: %s: no dequeue to the CPU port of its trap header's %s",
+            got.dst_port,
+            x.brief(),
+            "ingress port and timestamp"
+            ));
     c   = cand[0];
     why = c.compare(got);
     begin
       bit found;
+      int unsigned best;
       found = 1'b0;
+      best  = 0;
       foreach (cand[i]) begin
         int unsigned kk;
-        kk = okey(cand[i]);
-        if (cand[i].compare(
-                got
-            ) == "" && order_q[kk].size() > 0 && order_q[kk][0] == cand[i] &&
-                (!found || cand[i].queue > c.queue)) begin
-          c = cand[i];
-          why = "";
+        int unsigned ahead;
+        if (cand[i].compare(got) != "") continue;
+        if (hq >= 0 && int'(cand[i].queue) != hq) continue;
+        kk    = okey(cand[i]);
+        ahead = 0;
+        foreach (order_q[kk][j]) begin
+          if (order_q[kk][j] == cand[i]) break;
+          ahead++;
+        end
+        if (!found || ahead < best || (ahead == best && cand[i].queue > c.queue)) begin
+          c     = cand[i];
+          why   = "";
+          best  = ahead;
           found = 1'b1;
         end
       end
-      if (!found) begin
+      if (!found && hq >= 0) begin
         foreach (cand[i]) begin
           if (cand[i].compare(got) == "") begin
             c   = cand[i];
-            why = "";
+            why = $sformatf("left from queue %0d, predicted in queue %0d", hq, c.queue);
             break;
           end
         end
@@ -434,11 +570,21 @@ class ita_scoreboard;
     while (order_q[k].size() > 0 && order_q[k][0] != c) begin
       ita_mdl_copy y;
       y = order_q[k].pop_front();
+      if (rebind(y)) continue;
       mark_lost(y, $sformatf("before %s", x.frm.brief()));
     end
     if (order_q[k].size() > 0) void'(order_q[k].pop_front());
-    c.state   = ita_mdl_copy::CS_RECEIVED;
-    c.rx_seq  = seq;
+    if (hq >= 0) begin
+      foreach (cand[i]) begin
+        if (cand[i] != c && same_bytes(cand[i], c)) begin
+          by_queue.push_back(c);
+          break;
+        end
+      end
+    end
+    last_rx_seq[k] = seq;
+    c.state = ita_mdl_copy::CS_RECEIVED;
+    c.rx_seq = seq;
     c.t_first = got.t_first;
     // Either-way: the same output may be a copy of both predictions.
     if (c.optional) begin
@@ -581,7 +727,9 @@ class ita_scoreboard;
           end
           if (c.state == ita_mdl_copy::CS_RECEIVED && c.port == mdl.cfg.cpu_port) begin
             int unsigned r;
-            r = (c.kind == ita_mdl_copy::CK_CPU) ? ita_pkg::TRAP_COPY : x.desc.trap_reason;
+            // The copy's own trap reason (its trap header's byte 0): a list entry's or a
+            // mirror copy's is TRAP_NONE even when the frame also has a copy to the CPU.
+            r = c.trap_reason;
             if (!trap_by_reason.exists(r)) trap_by_reason[r] = 0;
             trap_by_reason[r]++;
           end
@@ -875,6 +1023,8 @@ class ita_scoreboard;
     };
     if (deferred_total != 0)
       s = {s, $sformatf("; %0d deferred decisions, %0d changed", deferred_total, deferred_changed)};
+    if (rebound != 0) s = {s, $sformatf("; %0d same-bytes copies swapped", rebound)};
+    if (cpu_deq_n != 0) s = {s, $sformatf("; %0d CPU-port frames taken by their queue", cpu_deq_n)};
     if (touched_total != 0 || withdrawn != 0)
       s = {
         s,

@@ -257,6 +257,12 @@ virtual class ita_bmqm_test_base;
     return $urandom_range(0, env.tq - 1);
   endfunction
 
+  // Percent of multicast kinds for the frame with tag id: mc_pct, except where a test leaves
+  // windows without multicast kinds (the mcast test).
+  virtual function int unsigned mc_pct_for(int unsigned id);
+    return mc_pct;
+  endfunction
+
   // A random frame of the test's mix; a plain one is forwarded without an error mark.
   function ita_bmqm_frame new_frame(int len = -1, bit plain = 0);
     ita_bmqm_frame f;
@@ -264,7 +270,9 @@ virtual class ita_bmqm_test_base;
     f = new(next_id++, (len < 0) ? rand_len() : len);
     f.set_src($urandom_range(0, CFG.NPORTS));
     set_forward(f, rand_queue());
-    if (!plain && (mc_pct > 0) && ($urandom_range(0, 99) < mc_pct)) make_mc(f);
+    if (!plain && (mc_pct_for(f.id) > 0) && ($urandom_range(0, 99) < mc_pct_for(f.id))) begin
+      make_mc(f);
+    end
     if (!plain && ($urandom_range(0, 99) < drop_pct)) set_drop(f);
     if (!plain && ($urandom_range(0, 99) < err_pct)) set_err(f, $urandom_range(0, 1));
     r = $urandom_range(0, 99);

@@ -1,5 +1,5 @@
 // ita_bmqm_test_mcast: the random test's phases with multicast kinds mixed in (plusarg
-// +mc_pct, 50 % by default, except in 10,000 of every 40,000 cycles): groups of random lists
+// +mc_pct, 50 % by default, except in the last 60 frames of every phase): groups of random lists
 // and lengths (the ingress port in the list with excl_src set and clear, a group whose every
 // candidate is excluded, ports that do not exist), mirror and copy-to-CPU copies of groups
 // and of forwarded frames, error marks on multicast frames. Every copy is checked by the
@@ -9,6 +9,9 @@
 // replicator's counts (TBL_MCR_STATUS) are compared with the model's and the leak check reads
 // the reference state (TBL_BM_ADM).
 class ita_bmqm_test_mcast extends ita_bmqm_test_random;
+  // Frames at the end of every phase without multicast kinds
+  localparam int unsigned MC_FREE_TAIL = 60;
+
   function new(ita_bmqm_env env, int unsigned n_frames);
     super.new(env, n_frames);
     name = "mcast";
@@ -17,23 +20,7 @@ class ita_bmqm_test_mcast extends ita_bmqm_test_random;
 
   task body();
     ita_bmqm_ta_item it;
-    int unsigned     pct;
-    bit              run;
-    // Windows without multicast kinds (10,000 of every 40,000 cycles), in which the
-    // random test's descriptor-to-enqueue measurement finds an enqueue stage free of copies.
-    pct = mc_pct;
-    run = 1;
-    fork
-      while (run) begin
-        env.wait_cycles(30000);
-        mc_pct = 0;
-        env.wait_cycles(10000);
-        mc_pct = pct;
-      end
-    join_none
     super.body();
-    run = 0;
-    mc_pct = pct;
     // Every copy decided: the replicator's counts since reset against the model's.
     it = new(TBL_MCR_STATUS, 0);
     env.ta_access(it);
@@ -46,6 +33,15 @@ class ita_bmqm_test_mcast extends ita_bmqm_test_random;
       error("TBL_MCR_STATUS counts differ from the model");
     end
   endtask
+
+  // The last MC_FREE_TAIL frames of every phase are not made multicast kinds: the random
+  // test's descriptor-to-enqueue measurement needs an enqueue stage free of copies, and the
+  // phases take the kinds of descriptor delays in turn, so every kind (the long delays that
+  // the measurement needs included) gets such a window, however long the run's cycles are.
+  virtual function int unsigned mc_pct_for(int unsigned id);
+    if ((id >= ph_first) && (id - ph_first + MC_FREE_TAIL >= ph_n)) return 0;
+    return mc_pct;
+  endfunction
 
   virtual function void check_goals();
     super.check_goals();

@@ -8,6 +8,9 @@ class ita_bmqm_test_random extends ita_bmqm_test_base;
   bit ta_busy = 0;
   int unsigned n_dly_kinds[4] = '{0, 0, 0, 0};  // phases per kind of descriptor delays
   int unsigned dly_start = 0;
+  // The current phase: tag id of its first frame and its number of frames
+  int unsigned ph_first = 0;
+  int unsigned ph_n = 0;
 
   function new(ita_bmqm_env env, int unsigned n_frames);
     super.new("random", env, n_frames);
@@ -78,6 +81,8 @@ class ita_bmqm_test_random extends ita_bmqm_test_base;
     while (left > 0) begin
       knobs(ph++);
       n = (left < 250) ? left : 250;
+      ph_first = next_id;
+      ph_n = n;
       if ($urandom_range(0, 4) == 0) begin
         // A dispatcher stall: the buffer fills to the bench's limit (the frames wait for the
         // stall to end when it is reached).

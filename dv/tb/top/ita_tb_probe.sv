@@ -1,9 +1,10 @@
 // ita_tb_probe: every hierarchical reference of the top-level testbench into the switch, in
 // one place. It drives ita_core_probe_if from the parser's input, output-ready, collision and
 // result signals, the exact-match engine's lookup input, the resolver's descriptor output,
-// the table-access request bus, the dispatcher's egress FIFO writes and the queue manager's
-// per-queue packet counts (a port's queues hold a packet). Every reference is
-// read only. A renamed instance or signal breaks the build here, not a measurement.
+// the table-access request bus, the dispatcher's egress FIFO writes, the queue manager's
+// per-queue packet counts (a port's queues hold a packet) and its dequeue response. Every
+// reference is read only. A renamed instance or signal breaks the build here, not a
+// measurement.
 module ita_tb_probe #(
     parameter ita_cfg_pkg::cfg_t CFG = ita_cfg_pkg::CFG_EDGE
 ) (
@@ -37,6 +38,8 @@ module ita_tb_probe #(
   assign pif.ef_data = DATA_W'(ita_tb_top.u_dut.u_ped.u_disp.o_wdata);
   // Egress back-pressure from the MACs (port clock levels seen at the core clock edge)
   assign pif.eg_bp = |(ita_tb_top.tx_tvalid & ~ita_tb_top.tx_tready);
+  // The queue manager's dequeue response
+  assign pif.deq = ita_tb_top.u_dut.deq_rsp;
   // Queues of each port holding a packet not yet dequeue-requested (CPU port last)
   localparam int unsigned NQ = CFG.NQUEUES;
   for (genvar q = 0; q < PORTS * 8; q++) begin : g_qne

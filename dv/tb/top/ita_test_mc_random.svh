@@ -19,7 +19,8 @@
 // enqueued per queue, copies dropped per queue and per reason); no cell leaked at
 // quiescence; reached: flood, group,
 // mirror, copy-to-CPU copies, the group and flood rows and TRAP_COPY.
-// Plusargs: +frames=N (default 1500), +extra_pct=P.
+// Plusargs: +frames=N (default 1500), +extra_pct=P, +mir_cpu (the mirror port is the CPU port;
+// else a random port).
 class ita_test_mc_random extends ita_test_base;
   localparam bit [47:0] MAC_MIR = 48'h02_31_00_00_00_01;
   localparam bit [47:0] MAC_CPY = 48'h02_32_00_00_00_01;
@@ -55,6 +56,9 @@ class ita_test_mc_random extends ita_test_base;
     bs.mirror_port = env.cfg.nports - 1;
     bs.egr_mirror_port = 2;
     bs.mir_port = $urandom_range(env.cfg.cpu_port);
+    // +mir_cpu: the mirror port is the CPU port (list entry, mirror copy and copy to the CPU
+    // of one frame all on the CPU port, with the same bytes for the first two)
+    if ($test$plusargs("mir_cpu")) bs.mir_port = env.cfg.cpu_port;
     bs.mir_queue = $urandom_range(env.cfg.nqueues - 1);
     bs.untagged_vlan_tagged = 9'h00a;
     bs.tagged_vlans_untagged = 9'h005;
