@@ -10,10 +10,14 @@ is registered in ``dv/tb/top/tb.mk``:
   ``reset_traffic``, ``buffer_exhaust``, ``idle_latency``, ``table_writes``, ``interrupts``,
   ``reset_domains``;
 * the same testbench, both configurations, for the units of this release: ``routed``,
-  ``route_change``, ``mc_random``, ``edits``, ``learning``, ``counters``, ``shaper`` (and
+  ``route_change``, ``mc_random`` (also as ``mc_random_s2``, ``mc_random_s3``,
+  ``mc_random_mircpu``), ``edits``,
+  ``learning``, ``counters``, ``shaper`` (and
   ``idle_latency`` measures routed, edited frames too);
 * the same testbench, Edge-switch only (the performance targets): ``line_rate``,
-  ``line_rate_25g``, ``parser_burst``, ``mc_target``, ``incast``, ``dwrr``.
+  ``line_rate_25g``, ``parser_burst``, ``mc_target``;
+* the same testbench, both configurations, the scheduler's targets: ``incast``, ``dwrr``
+  (Lab-min with an offered load chosen from its configuration, see below).
 
 Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run
 starts from random initial state (built with ``--x-assign unique --x-initial unique``, run
@@ -186,11 +190,16 @@ Tests
        request bus (``track_lpm``)
      - old or new route set per frame, never a mix (either-way within one cycle of the
        commit); every commit taken by the model; at least one decision changed by a commit;
-       drained within 50 status reads; counters (strict)
+       drained within 50 status reads; no row or frame left in any source's ingress FIFO at
+       quiescence (``TBL_ING_PORT``); counters (strict on the Edge-switch). Prints for
+       information the parser input's cycles with a word taken, held back and without the
+       buffer manager's ready while the traffic ran (per 10,000 cycles with ``+profile``)
    * - ``mc_random``
      - flood groups, the group of ``MAC_GROUP`` (random members, no exclusion), mixed egress
        tagging, ingress and egress mirror ports, a random mirror destination, entries with the
-       mirror and copy flags; 1,500 frames (seed 53) of the bridged mix, 20% to the flagged
+       mirror and copy flags; 1,500 frames (seed 53; the runs ``mc_random_s2`` and
+       ``mc_random_s3`` the same with seeds 101 and 103, ``mc_random_mircpu`` with seed 107
+       and the mirror port on the CPU port) of the bridged mix, 20% to the flagged
        entries; random gaps, tready 50-100%, pause, trap back-pressure; phase A with transmit
        disabled on port 1
      - every copy per port, queue and ingress port in order (unicast and replicated flows
@@ -213,13 +222,64 @@ Tests
        port; invalid after aging); the exact-match event counters: inserts and moves equal the
        model's, no failure, no dropped event, age-outs equal the idle stations; counters strict
    * - ``counters``
-     - flood groups, mirror, flagged entries and the routing setup; 600 random bridged, routed
-       and injected frames (seed 67), tready 80-100%, short pauses; a snapshot request; 600
-       frames more
+     - flood groups, mirror, flagged entries and the routing setup, odd MAC ports with a
+       smaller maximum (1,518 bytes, Lab-min 300); phase 1: 600 random bridged, routed and
+       injected frames (seed 67) with tuser errors, runts, oversize frames, header faults and
+       invalid inject headers, receive disabled on port 0 and transmit disabled on port 2,
+       tready 80-100%, short pauses; a snapshot request; phase 2: 600 frames more; phase 3: a
+       storm of one-beat runts with tvalid held high on every MAC port (400 per port, a good
+       frame in every 40); phase 4: congestion of port 0 (every other MAC port sends frames of
+       its maximum, at most 1,500 bytes, with tvalid held high; port 0's MAC takes 30% of the
+       beats; 60 frames per port, on the Edge-switch 30 with port 0's queues at the smallest
+       dynamic admission threshold)
      - every counter table (port, queue, drop reason, the replicator's copies and copy drops,
-       the exact-match events) equal to the model's counts of both phases, and the snapshot
-       values equal to the model's counts of the first phase; the snapshot count advanced by
-       one; no untimed drop (strict)
+       the exact-match events) equal to the model's counts after phases 2 and 3 (strict: no
+       untimed drop), and the snapshot values equal to the model's counts of phase 1; the
+       snapshot count advanced by one; every drop reason that phases 1 to 3 produce (receive
+       disabled, runt, oversize, MAC error, malformed, unknown VLAN, VLAN filter, same port,
+       discard entry, source discard, no route, TTL expired, next-hop drop, IP exception,
+       transmit disabled, invalid inject header) counted by the switch and the model; phase
+       4: at least one untimed drop (admission, buffer exhausted, ingress overflow), every
+       counter reconciled with the frames lost (non-strict comparison)
+   * - ``trace``
+     - bridging setup with flood groups, routing setup; the mirror copy of the last MAC port
+       goes to a queue whose admission is closed (ALPHA 15, RESERVE 0); a group with source
+       exclusion and one entry; background frames from the other MAC ports; traced inject
+       frames of every kind in turn: bridged, flooded, routed, multicast, trapped, dropped at
+       the resolver, at admission (directed to the closed queue), a copy dropped at the
+       replicator (the mirror copy), no copy at all at the replicator, directed (CPU port
+       included), dropped by the aggregator (runt, invalid inject header); six batches that
+       fit the record buffer, one overfilled in stop mode, one in wrap mode (seed 89)
+     - the tables' error answers; per batch WPTR, WRITTEN, LOST_FULL, LOST_BUSY 0, COMPLETE
+       and IRQ_OBS_TRACE against the model's records; every record read by table access
+       equal to the model's record of that frame and stage (per copy for the copy stages),
+       with timestamps not decreasing along each frame and copy, one head cell in BM, ENQ
+       and DEQ, DEQ's sojourn equal to its timestamp less ENQ's; FULL and LOST_FULL in stop
+       mode, WRAPPED and nothing lost in wrap mode, every record read one of the model's;
+       every copy predicted enqueued received, none from the closed queue; counters
+       reconciled at the end. Not compared: timestamps and cell pointers (checked for
+       consistency only), the editor record's TTL and VID, destination fields that the
+       action does not use
+   * - ``capture``
+     - bridging setup with flood groups and random traffic classes, routing setup, odd MAC
+       ports with a smaller maximum; random bridged (tuser errors, runts, oversize, no header
+       faults), routed and injected frames, 150 per round (Edge-switch 300 in the first two
+       rounds, 150 in the others); 16 rounds
+       alternating one-shot and wrap: word 0 matches every frame (mask zero) in the first two
+       rounds, then holds one condition per round (source port, destination port, group,
+       drop reason at the join, trap reason, VID, IP protocol, L4 port bits, IPv6, a tag, MAC
+       destination and source, IPv4 source and IPv6 destination bits), the other words
+       random; then the freeze round (seed 97)
+     - the tables' error answers and CAPS; per round MATCHED, TRIGGERED, STOPPED or WRAPPED,
+       WRITTEN, WPTR, NOREC_FULL, NOREC_SLOT 0 and IRQ_OBS_CAPTURE against the model; every
+       entry the mode keeps holds the bytes and metadata of a distinct matching frame (SEQ
+       by entry, TS not decreasing with SEQ), per source the oldest (one-shot) or newest
+       (wrap) matching frames; entries not written read zero (Edge-switch: the first four
+       past the written ones and the last; of the written entries all bytes of every fourth
+       and the first 32 bytes of the others); no further interrupt in wrap mode; every
+       condition matched some frame, a one-shot round stopped, a wrap round overwrote; freeze:
+       the snapshot equals the model's counts at the trigger frame (sent alone on the idle
+       switch) while the live counters go on (strict)
    * - ``shaper``
      - queue 0 of port 1 shaped to 10,240 rate units (2.5 bytes per cycle), port 2 shaped to
        8,192 (2 bytes per cycle), burst 256; two ports each send 64- to 128-byte frames at
@@ -232,21 +292,55 @@ Tests
        with the 25GbE spacing to it; tready 100%
      - ``MEASURE mc_target_ingress_drops`` (every drop counter) and ``mc_target_copies_lost``
        asserted 0; 16,000 copies, each in frame order per port, byte for byte
-   * - ``incast`` (Edge-switch)
-     - ports 1-7 send 120 1,500-byte frames each to port 0 with the 25GbE spacing, port 0 sends
-       120 to ports 1-7; port 0's queues limited to 4,096 cells (admission port limit)
+   * - ``incast``
+     - Edge-switch: ports 1-7 send 120 1,500-byte frames each to port 0 with the 25GbE
+       spacing, port 0 sends 120 to ports 1-7; port 0's queues limited to 4,096 cells
+       (admission port limit). Lab-min: ports 1-3 send 120 1,500-byte frames each to port 0 at
+       3/5 of line rate (125 idle beats after each frame's 25GbE spacing), port 0 sends 200 to
+       ports 1-3 at line rate; port 0's queues limited to 48 cells (see `Lab-min load of the
+       scheduler targets`_)
      - ``MEASURE incast_port0_idle_cycles`` (transmit cycles of port 0 without a beat while its
        queues hold a packet, from its first beat to the end of the ingress traffic) asserted
        0; ``MEASURE incast_lost_to_other_ports`` asserted 0; frames to port 0 reconciled with
        the admission drops
-   * - ``dwrr`` (Edge-switch)
-     - port 1's eight queues in the DWRR group, weights 1, 2, 3, 5, 7, 9, 11, 13 (quantum
-       weight x 256 bytes), each queue limited to 400 cells by admission; two ports send tagged
-       64- to 200-byte frames at line rate, queue by PCP, in proportion to the weights (twice
-       the port's rate); a window of 20,000 frames after the first 1,000
+   * - ``dwrr``
+     - Edge-switch: port 1's eight queues in the DWRR group, weights 1, 2, 3, 5, 7, 9, 11, 13
+       (quantum weight x 256 bytes), each queue limited to 400 cells by admission. Lab-min:
+       port 1's four queues, weights 2, 5, 9, 13 (quantum weight x 128 bytes), each queue
+       limited to 40 cells. Both: two ports send tagged 64- to 200-byte frames at line rate,
+       queue by PCP, in proportion to the weights (twice the port's rate); a window of 20,000
+       frames after the first 1,000
      - ``MEASURE dwrr_share_error_q<i>`` and ``dwrr_max_share_error`` (basis points, relative
        to the weight share) asserted at most 200 (2 %); the cycles in the window with a queue
        of the group empty printed
+
+Lab-min load of the scheduler targets
+-------------------------------------
+
+The incast and DWRR targets are stated for the Edge-switch (architecture, "Measurement points
+for the customer's targets"); Lab-min runs them with the same pass criteria (port 0 never
+idle while its queues hold data, no frame to the other ports lost; every share within 2 % of
+its weight share over 20,000 frames) and an offered load chosen from its configuration:
+4 MAC ports, 4 queues per port, a 128-bit core that carries 80 Gb/s (less than its four
+ports at line rate) and a buffer of 256 cells of 64 bytes.
+
+* ``incast``: four ports at line rate would offer about 99 Gb/s of frame bytes to a core
+  that carries 80 Gb/s, so ingress overflow would take frames whatever their destination,
+  also frames to ports 1-3, which the target forbids; the overflow would then be the core's
+  limit, not the scheduler's. Ports 1-3 therefore send at 3/5 of line rate and port 0 at line
+  rate: 2.8 ports' worth of line rate (about 69 Gb/s) into the core, and 1.8 times port 0's
+  rate towards port 0, which stays congested. Port 0 sends 200 frames against the 120 of
+  each other port, so that it sends for as long as they do. Port 0's admission limit is 48
+  cells, two 1,500-byte frames of 24 cells: with a frame in writing at each of the four
+  ports, one frame of each other port queued or in transmission and port 0's frame in
+  transmission the buffer holds at most 240 of its 256 cells, so the excess towards port 0
+  is dropped by admission at port 0 and never by buffer exhaustion.
+* ``dwrr``: the four queues of port 1 with distinct weights 2, 5, 9, 13 and quantum_shift 1
+  (quanta of 256 to 1,664 bytes, each at least the largest frame sent, 200 bytes); each
+  queue admits up to 40 cells (2,560 bytes, more than the largest quantum, so a queue in its
+  turn does not run dry), 160 of the 256 cells reserved, the rest left for the frames in
+  writing and in transmission. Two ports at line rate offer about 50 Gb/s, within what the
+  core carries, twice port 1's rate.
 
 Drop reasons, trap reasons and resolver rows reached
 ----------------------------------------------------
@@ -313,14 +407,16 @@ Targets and where they are measured
        a copy to port 0 itself, as the specification's measurement point has it)
    * - 7-to-1 incast of 1,500-byte frames: the congested port never idle while its queues
        hold data, no other port loses a frame
-     - ``make test TB=top CFG=edge`` (``incast``)
+     - ``make test TB=top CFG=edge`` and ``CFG=lab`` (``incast``)
      - asserted: idle transmit cycles of port 0 with a packet queued, counted from its first
-       beat to the end of the ingress traffic, equal 0; no frame to ports 1-7 lost. The
-       run sets an admission port limit on port 0 (4,096 cells), so that the incast's excess
-       is dropped there and not by buffer exhaustion
+       beat to the end of the ingress traffic, equal 0; no frame to the other ports lost. The
+       run sets an admission port limit on port 0 (Edge-switch 4,096 cells, Lab-min 48), so
+       that the incast's excess is dropped there and not by buffer exhaustion; Lab-min with
+       the load of `Lab-min load of the scheduler targets`_
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size frames
-     - ``make test TB=top CFG=edge`` (``dwrr``)
-     - asserted per queue (relative error of the byte share against the weight share)
+     - ``make test TB=top CFG=edge`` and ``CFG=lab`` (``dwrr``)
+     - asserted per queue (relative error of the byte share against the weight share);
+       Lab-min over its four queues
    * - shapers within the specification's tolerance (1 % of the programmed rate)
      - ``make test TB=top CFG=edge`` and ``CFG=lab`` (``shaper``)
      - asserted for one queue shaper and one port shaper over a window for which the
@@ -457,9 +553,13 @@ Corner cases of the requirements
 Not covered
 -----------
 
-Counter snapshot is checked (``counters``); capture, trace records, watermarks and latency
-histograms are not checked against the model (no model of them; the capture buffer and the
-tracer are not in the observability chapter yet). The inner-tag operation (``vlan1_op``) is
+Counter snapshot is checked (``counters``), the capture buffer (``capture``) and the trace
+records (``trace``, and one traced frame through the driver in ``driver``) against the model;
+watermarks and latency histograms are checked by ``driver`` for sums and bounds only (no model
+of their exact values). Not checked at the top level: the capture buffer's NOREC_SLOT under
+line-rate traffic and its interrupt pulse on STOPPED apart from the first match's; the
+tracer's LOST_BUSY other than 0 (the runs require 0) and its stage FIFOs under several traced
+multicast frames at once; the timestamps of trace and capture records (consistency only). The inner-tag operation (``vlan1_op``) is
 never set by the resolver or the replicator, so no top-level run reaches it. Learn-notify mode,
 the learn rate limit and a full learn queue are not exercised at the top level (the
 exact-match testbench's). Table writes under traffic cover the exact-match entries and route
@@ -546,7 +646,10 @@ marked *not finished* had no verdict when this section was written, and is no pa
        then the mirror copy, then the copy to the CPU, which carries the descriptor's
        ``TRAP_COPY``); the resolver's own assertion (copy to the CPU if and only if
        ``TRAP_COPY``) did not fire, so the reason is lost after the resolver: a design fault,
-       not located to one unit here
+       not located to one unit here. Located since, in the scoreboard, not the design (the
+       multicast replicator chapter, "Verification status"): the switch sent every copy as
+       the model predicts, and the scoreboard took the mirror copy's frame (queue 3) for the
+       list entry's (same bytes, queue 0); fixed, the run passes
      - pass (195 s)
    * - ``line_rate``, ``line_rate_25g``, ``parser_burst``
      - (Edge-switch only)
@@ -568,3 +671,132 @@ about 1 ms of Edge-switch time (20,000 frames of 64 to 200 bytes on one 25 Gb/s 
 1,000 warm-up frames, plus the fill and the drain); the frame count is the requirements' and
 stays. No run was shortened in this release (warm-up, idle phases and the coverage data of
 every run are as before); ``dwrr`` does not fit a ten-minute suite.
+
+Scheduler targets, ``route_change`` and the suite's duration (this revision)
+----------------------------------------------------------------------------
+
+Single runs, started one by one from builds of the tree of 09:18 to 10:44 UTC (``make
+BUILD=... build/.../test/top_<cfg>/Vita_tb_top``, then ``dv/run_test.sh`` with the plusargs of
+``dv/tb/top/tb.mk``), on the shared machine under a load of 10 to 36 on 8 cores. CPU times
+are the simulator's own report; wall times depend on the load and are given only where they
+are the point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - Lab-min
+     - Edge-switch
+   * - ``incast``
+     - fail: ``MEASURE incast_port0_idle_cycles = 0 tx_cycles``, ``MEASURE
+       incast_lost_to_other_ports = 38 frames`` (target 0): 38 of port 0's 200 frames to
+       ports 1-3 lost to ingress overflow; in the window (60,801 core cycles) the parser
+       input took a word in 48,646 cycles and was held back in 11,526, in all of them without
+       the buffer manager's ready. The offered 69 Gb/s is within the 80 Gb/s of the core bus
+       but not within what the buffer manager took in this run (why it held the parser input
+       back was not located); the load was chosen before the run (`Lab-min load of the
+       scheduler targets`_) and stays. Listed in
+       ``dv/known_failures.txt``
+     - pass (build of 10:44): ``MEASURE incast_port0_idle_cycles = 0 tx_cycles``,
+       ``incast_lost_to_other_ports = 0 frames``, 547 admission drops at port 0, no ingress
+       overflow; 104 s CPU. The runs of the builds of 09:19 and 10:18 met the same figures but
+       failed on an assertion of the observability unit's capture store (``a_raddr_range``,
+       at 800 ps, during reset) of the tree as it stood then
+   * - ``dwrr``
+     - pass: ``MEASURE dwrr_max_share_error = 1 basis_points`` (per queue 0, 0, 1, 0; target
+       at most 200) over 20,000 frames, 531,387 core cycles in the window, no cycle of it with
+       a queue of the group empty; 117 s CPU; of the run's 617,124 core cycles, 12,574 setup,
+       26,976 warm-up, 22,904 drain, 23,283 counter read-back. A run of the build of 09:18 (the
+       tree had changed since in other units) measured 12 basis points (per queue 12, 5, 7, 5)
+     - pass (build of 10:44): ``MEASURE dwrr_max_share_error = 16 basis_points`` (per queue
+       2, 2, 7, 6, 2, 16, 4, 2; target at most 200) over 20,000 frames, no cycle of the window
+       with a queue of the group empty; 344 s CPU, 707 s wall; of the run's 734,862 core
+       cycles, 55,443 setup, 27,093 warm-up, 538,625 the window, 53,199 drain, 60,502 counter
+       read-back. The build of 09:19 measured 17 basis points with the same frames and shares
+       as the run of the previous revision (its verdict failed on the capture store's
+       assertion, as for ``incast``)
+   * - ``shaper``
+     - pass: ``MEASURE shaper_queue_rate_error = 5 basis_points``, ``shaper_port_rate_error =
+       1 basis_points`` (target at most 100)
+     - pass (build of 10:44): ``MEASURE shaper_queue_rate_error = 1 basis_points``,
+       ``shaper_port_rate_error = 1 basis_points``; the earlier builds as for ``incast``
+   * - ``route_change``
+     - pass (12 commits, 739 of 14,071 deferred decisions changed by a commit)
+     - fail: see below
+
+``route_change`` on the Edge-switch (seed 47). With the error limit raised, the run ends with
+21,902 scoreboard errors, the first 20 printed all frames "whose lookups were never seen",
+and the switch's own ``DROP_ING_OVERFLOW`` counter reads 21,900 frames of the 38,628 sent.
+The frames were dropped by the ingress FIFOs, not missed by the core-bus monitor, and none of
+them left the switch
+(a frame that leaves before its lookups are seen is an error of its own, and none was
+reported). The parser input figures (``+profile``) show why: until about core cycle 140,000
+the parser input takes a word in about 60 % of the cycles and is held back in about 2.5 %;
+from then to the end of the traffic it takes a word in about 10 % and is held back in about
+90 % of the cycles, while the buffer manager's ready is low in only about 2 %. Over the whole
+traffic: 146,379 cycles, 32,355 with a word taken, 101,660 with a word held back, 4,020
+without the buffer manager's ready; 100,044 of the held cycles held a frame's first word. So
+the parser's own ready is low, and from the collapse on about 99 % of the held cycles hold a
+frame's first word (8,644 of 8,758 in the window to
+core cycle 157,733; before it 79 of 233) while the other words of a frame pass. Of the terms
+of the parser's ready (its header: a collision, a full word interface to the buffer manager,
+a result waiting on the resolver's hold, a starting frame without a result credit) only the
+result credit holds first words alone; collisions were 590 cycles in the whole run. The
+parser therefore runs out of result credits: after the collapse a frame starts about every
+23 cycles, as if about one credit were left of the 32 (``ita_pkg::DESC_CREDITS``). The
+scoreboard counts 21,902 errors against the switch's 21,900 ingress overflow drops (it prints
+the first 20, all frames never seen), so no sign was found of frames lost after the parser
+while the credits stop coming back. Where they go (the buffer manager's credit return, the
+resolver, the parser's count) was not located in this revision; the design's credit
+assertion (``a_credit_bounds``) bounds the count from above only. Lab-min passes because it
+reconciles ingress overflow drops with the counters. ``route_change`` now also fails when a
+source's ingress FIFO holds a row or a frame at quiescence (it did not in this run).
+
+Duration of the suite. ``.ci/run`` was measured at 22 minutes before this revision; the
+whole suite was not run again here. What was measured:
+
+* Builds (``make BUILD=... build/.../test/top_<cfg>/Vita_tb_top``): the Edge-switch top-level
+  testbench 3 min 20 s wall at a load of about 10 (4 min 33 s of CPU), Lab-min 5 min 32 s
+  wall at a load of about 20 (4 min 21 s of CPU). ``make lint``: 43 s of CPU, ``make elab``
+  67 s, ``make formal`` 54 s (16 proofs pass).
+* Runs: the Edge-switch ``dwrr`` 364 s of CPU (622 s wall at a load of 10 to 25) for about
+  1.2 ms of simulated time, of which the 20,000-frame window is 73 % (538,625 of 734,862
+  core cycles), the register setup 7.5 %, the 1,000 warm-up frames 3.7 %, the drain 7.2 %
+  and the counter read-back 8.2 % (849 AXI4-Lite writes, 2,270 reads over the whole run).
+  Edge-switch ``incast`` and ``shaper``: 115 s and 106 s of CPU for about 350 µs of simulated
+  time each, of which the traffic is about 100 µs or less: most of a short Edge-switch run
+  is its register setup and counter read-back. Lab-min ``dwrr`` 117 to 123 s of CPU. Per
+  CPU second Lab-min runs simulate about 8 µs, Edge-switch runs about 3 µs.
+* Where an Edge-switch run spends its time (``perf`` on a 3,000-frame ``dwrr`` run, not a
+  measurement of the target): the design's evaluation about 25 %; work done in every
+  simulator time step about 35 % (the sampled values of the concurrent assertions 18 %,
+  memory copies 8 %, trigger evaluation 9 %); the agents' per-cycle class code about 20 % (MAC
+  monitors and drivers of every port, idle ones included, mailbox waits 5 %). The port
+  clocks of the testbench have sixteen different phases, so a 12.8 ns period has about 180
+  time steps where aligned port clocks would have about 40.
+
+Changes of this revision:
+
+* ``make -j`` order: the Makefile lists the builds of the runs in ``top_FIRST`` first and the
+  listed runs, longest first (the Edge-switch ``dwrr`` first), just before the other runs of
+  their builds. With the order before, ``make -j`` started the top-level builds after the
+  unit testbenches' builds and runs and the Edge-switch ``dwrr`` as the last of its build's
+  runs. A model of the schedule (the real ``make -j8 test-run`` with a stand-in simulator
+  and stand-in build that only wait: 200 s for the Edge-switch top-level build, 150 s for
+  Lab-min, 60 s for a unit build, 364 s for the Edge-switch ``dwrr``, 100 s for another
+  Edge-switch run, 40 s for a Lab-min run, 5 s for a unit run; figures assumed from the
+  measurements above, not measured as one suite) starts the Edge-switch ``dwrr`` at 1,129 s
+  with the order before and at 214 s with the new order, and ends the last run at 1,498 s
+  and 1,246 s.
+* ``.ci/run`` runs ``make lint sw elab formal`` beside ``make test`` (about 3 minutes of
+  CPU that ran after the tests before), and fails when either fails.
+
+Tried and not kept: the generated code at ``-O2`` (``OPT_FAST=-O2``) instead of ``-CFLAGS
+-O1``: the file of the environment's classes alone compiled for over 25 minutes at a load of
+about 35 (the whole ``-O1`` build takes about 5 minutes of CPU), so the build on the longest
+chain grows by minutes; the build was stopped and its run time was not measured.
+Proposed, not made: the port clocks on fewer phases (fewer time steps; a change of the
+stimulus of every top-level run, for the testbench's owner to decide); shorter register
+setup and counter read-back of the Edge-switch runs (the AXI4-Lite master's random delays,
+the number of data words read per counter); idle MAC drivers that do not drive their idle
+values again in every cycle.

@@ -1,33 +1,45 @@
-// ita_test_dwrr: the DWRR target of the Edge-switch (the specification, "Measurement
-// points"): the eight queues of one port in the DWRR group with distinct weights, all
+// ita_test_dwrr: the DWRR target (the specification, "Measurement points"), in both
+// configurations: the queues of one port in the DWRR group with distinct weights, all
 // backlogged with mixed sizes; over 20,000 frames each queue's byte share within 2 %
 // (relative) of its weight share.
 //
-// Port DST's queues 0 to 7 are in the DWRR group with weights WEIGHTS (quantum = weight x 256
-// bytes, quantum_shift 2); queue q's traffic comes with PCP q (the ports trust PCP, the PCP
-// map is the identity). Two ports send tagged frames of 64 to 200 bytes to port DST at line
-// rate (the 25GbE spacing), each queue a share of the frames in proportion to its weight, so
-// the offered load is twice the port's rate and every queue is over-subscribed; each queue
-// admits up to RESERVE cells (ALPHA closed: the reserve only), the rest is dropped by
-// admission (frames to port DST may be lost; reconciled with the counters), so the buffer is
-// never exhausted and every queue stays backlogged. The share is measured over the frames
-// received on port DST after the first SKIP: +measure=N frames (default 20,000), bytes per
-// queue (the frame lengths the deficits are charged with) against weight / sum of weights.
+// Port DST's queues are in the DWRR group with distinct weights (quantum = weight <<
+// (6 + quantum_shift) bytes); queue q's traffic comes with PCP q (the ports trust PCP, the PCP
+// map is the identity; the queue is the traffic class clipped to the configuration's queues).
+// Edge-switch: the eight queues, weights 1, 2, 3, 5, 7, 9, 11, 13, quantum_shift 2 (quantum
+// weight x 256 bytes), each queue admitting up to 400 cells of 16,384. Lab-min: its four
+// queues, weights 2, 5, 9, 13, quantum_shift 1 (quantum weight x 128 bytes: 256 to 1,664
+// bytes, every quantum at least the largest frame sent), each queue admitting up to 40 cells
+// of 256 (2,560 bytes, above the largest quantum, so a queue in its turn does not run dry;
+// 160 cells reserved, 96 left for the frames in writing and in transmission).
+// Two ports (0 and 2) send tagged frames of 64 to 200 bytes to port DST at line rate (the
+// 25GbE spacing; two ports are about 50 Gb/s, within the 80 Gb/s that Lab-min's core
+// carries), each queue a share of the frames in proportion to its weight, so the offered load
+// is twice the port's rate and every queue is over-subscribed; each queue admits up to its
+// reserve (ALPHA closed: the reserve only), the rest is dropped by admission (frames to port
+// DST may be lost; reconciled with the counters), so the buffer is never exhausted and every
+// queue stays backlogged. The share is measured over the frames received on port DST after the
+// first SKIP: +measure=N frames (default 20,000), bytes per queue (the frame lengths the
+// deficits are charged with) against weight / sum of weights.
 // Prints "MEASURE dwrr_share_error_q<i> = E basis_points" per queue and "MEASURE
 // dwrr_max_share_error = E basis_points" (relative error in units of 0.01 %; target 200), and
 // for information the cycles in the window in which some queue of the group was empty.
-// Edge-switch only.
 class ita_test_dwrr extends ita_test_base;
   localparam int unsigned DST = 1;
   localparam int unsigned SKIP = 1000;
-  localparam int unsigned RESERVE = 400;
-  int unsigned weights[8] = '{1, 2, 3, 5, 7, 9, 11, 13};
+  localparam int unsigned RESERVE_EDGE = 400;
+  localparam int unsigned RESERVE_LAB = 40;
+  localparam int unsigned QSHIFT_EDGE = 2;
+  localparam int unsigned QSHIFT_LAB = 1;
+  int unsigned weights[];  // one per queue of the configuration
   int unsigned measure_n;
   ita_bridge_setup bs;
   bit stop;
 
   function new(ita_cfg_pkg::cfg_t cfg);
     super.new("dwrr", cfg);
+    if (edge_cfg) weights = '{1, 2, 3, 5, 7, 9, 11, 13};
+    else weights = '{2, 5, 9, 13};
     if (!$value$plusargs("measure=%d", measure_n)) measure_n = 20000;
   endfunction
 
@@ -87,17 +99,22 @@ class ita_test_dwrr extends ita_test_base;
 
   virtual task body();
     bit ok;
-    longint unsigned bytes[8];
+    longint unsigned bytes[];
     longint unsigned total;
     longint unsigned worst;
     longint unsigned empty_cycles;
     longint unsigned win_cycles;
     int unsigned sum_w;
     longint unsigned n0;
-    if (!edge_cfg) begin
-      fail("the DWRR target is the Edge-switch's: run it in the edge configuration");
+    longint unsigned t_setup;
+    longint unsigned t_win0;
+    longint unsigned t_win1;
+    longint unsigned t_drained;
+    if (weights.size() != env.cfg.nqueues) begin
+      fail($sformatf("%0d weights for %0d queues", weights.size(), env.cfg.nqueues));
       return;
     end
+    bytes = new[weights.size()];
     reset_all(40, 20);
     init();
     bs = new();
@@ -114,10 +131,10 @@ class ita_test_dwrr extends ita_test_base;
       env.mdl.tbl.pcp_map[i] = 3'(i);
       env.regs.set_pcp_map(i, 3'(i));
     end
-    env.regs.set_sch_port(DST, 1'b0, 2, 0, 0, 0);
-    for (int unsigned q = 0; q < 8; q++) begin
+    env.regs.set_sch_port(DST, 1'b0, edge_cfg ? QSHIFT_EDGE : QSHIFT_LAB, 0, 0, 0);
+    foreach (weights[q]) begin
       env.regs.set_sch_queue(env.cfg.qid(DST, q), 1'b1, 1'b0, weights[q], 0, 0);
-      env.regs.set_bm_qadm(env.cfg.qid(DST, q), 15, RESERVE);
+      env.regs.set_bm_qadm(env.cfg.qid(DST, q), 15, edge_cfg ? RESERVE_EDGE : RESERVE_LAB);
     end
     for (int unsigned p = 0; p < env.cfg.nports; p++) begin
       env.mon[p].ready_pct = 100;
@@ -126,6 +143,7 @@ class ita_test_dwrr extends ita_test_base;
     end
     env.mdl.lossy = 1'b1;
     stop = 1'b0;
+    t_setup = env.crif.core_cycle;
     fork
       feed(0);
       feed(2);
@@ -133,23 +151,30 @@ class ita_test_dwrr extends ita_test_base;
     // Window: from the SKIP-th frame received on DST until measure_n more have left
     while (env.mon[DST].frames < SKIP) @(posedge env.crif.core_clk);
     n0 = env.mon[DST].frames;
+    t_win0 = env.crif.core_cycle;
     empty_cycles = 0;
     win_cycles = 0;
     foreach (bytes[q]) bytes[q] = 0;
     while (env.mon[DST].frames < n0 + measure_n) begin
       @(posedge env.crif.core_clk);
       win_cycles++;
-      for (int unsigned q = 0; q < 8; q++)
+      foreach (weights[q])
       if (!env.core_mon.q_nonempty(env.cfg.qid(DST, q))) begin
         empty_cycles++;
         break;
       end
     end
-    stop = 1'b1;
+    stop   = 1'b1;
+    t_win1 = env.crif.core_cycle;
     env.drain(20000, 64'd3_000_000, ok);
+    t_drained = env.crif.core_cycle;
     if (!ok) fail("traffic did not drain");
     env.sb.finish();
     check_counters(1'b0);
+    $display(
+        "%s: core cycles: setup until %0d, warm-up until %0d, window until %0d, %s %0d, %s %0d",
+        name, t_setup, t_win0, t_win1, "drained at", t_drained, "counters read at",
+        env.crif.core_cycle);
     // Bytes per queue of the frames received on DST, in receive order, n0 .. n0 + measure_n
     begin
       ita_mdl_copy rx[$];
@@ -169,7 +194,7 @@ class ita_test_dwrr extends ita_test_base;
     sum_w = 0;
     foreach (weights[q]) sum_w += weights[q];
     worst = 0;
-    for (int unsigned q = 0; q < 8; q++) begin
+    foreach (weights[q]) begin
       longint unsigned e;
       longint unsigned want;
       // relative error in basis points: |bytes_q * sum_w - total * w_q| / (total * w_q)

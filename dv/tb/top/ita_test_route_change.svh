@@ -17,11 +17,20 @@
 // offered); every status poll reports drained within its bound; no cell leaked at quiescence.
 // Edge-switch: no drop the model cannot time (strict); Lab-min, whose core carries less than
 // its four ports, reconciles ingress overflow drops with the counters.
-// Plusargs: +changes=N (default 12), +gap=N core cycles between changes (default 600).
+// Plusargs: +changes=N (default 12), +gap=N core cycles between changes (default 600),
+// +profile (the parser-input figures per 10,000 core cycles, for information).
 class ita_test_route_change extends ita_test_base;
+  localparam longint unsigned PROFILE_W = 10000;
   int unsigned changes;
   int unsigned gap;
   bit stop;
+  // Core bus at the parser input while the traffic runs (information): cycles, cycles with a
+  // word taken, with a word offered and not taken, without the buffer manager's ready
+  longint unsigned core_cycles;
+  longint unsigned core_words;
+  longint unsigned core_held;
+  longint unsigned core_held_sop;  // ... of them with a frame's first word (result credits)
+  longint unsigned core_bm_bp;
   ita_bridge_setup bs;
   ita_route_setup rs;
   ita_seq_routed sr;
@@ -38,6 +47,53 @@ class ita_test_route_change extends ita_test_base;
       for (int unsigned p = 0; p < env.cfg.nports; p++) begin
         if (env.drv[p].mbx.num() >= 2) continue;
         void'(env.send(sr.gen_frame(p)));
+      end
+    end
+  endtask
+
+  // With +profile also per window of PROFILE_W core cycles: words taken, cycles held back,
+  // cycles without the buffer manager's ready, table-access requests on the request bus.
+  local task watch_core();
+    virtual ita_core_probe_if v;
+    bit profile;
+    longint unsigned w_words;
+    longint unsigned w_held;
+    longint unsigned w_held_sop;
+    longint unsigned w_bp;
+    longint unsigned w_ta;
+    longint unsigned w_n;
+    profile = $test$plusargs("profile");
+    v = env.core_mon.vif;
+    w_words = 0;
+    w_held = 0;
+    w_held_sop = 0;
+    w_bp = 0;
+    w_ta = 0;
+    w_n = 0;
+    while (!stop) begin
+      @(posedge v.clk);
+      core_cycles++;
+      if (v.prs_vld && v.prs_rdy) core_words++;
+      if (v.prs_vld && !v.prs_rdy) core_held++;
+      if (v.prs_vld && !v.prs_rdy && v.prs_ctl.sop) core_held_sop++;
+      if (!v.prs_out_rdy) core_bm_bp++;
+      if (!profile) continue;
+      w_n++;
+      if (v.prs_vld && v.prs_rdy) w_words++;
+      if (v.prs_vld && !v.prs_rdy) w_held++;
+      if (v.prs_vld && !v.prs_rdy && v.prs_ctl.sop) w_held_sop++;
+      if (!v.prs_out_rdy) w_bp++;
+      if (v.ta_req.vld) w_ta++;
+      if (w_n == PROFILE_W) begin
+        $display("%s: profile at core cycle %0d: %0d words, %0d held (%0d %s), %0d %s, %0d %s",
+                 name, env.crif.core_cycle, w_words, w_held, w_held_sop, "on a first word", w_bp,
+                 "without BM ready", w_ta, "table accesses");
+        w_words = 0;
+        w_held = 0;
+        w_held_sop = 0;
+        w_bp = 0;
+        w_ta = 0;
+        w_n = 0;
       end
     end
   endtask
@@ -74,6 +130,23 @@ class ita_test_route_change extends ita_test_base;
     if (!drained) fail($sformatf("change %0d: not drained after 50 status reads", i));
   endtask
 
+  // At quiescence no source holds a frame or a row in its ingress FIFO (TBL_ING_PORT, the
+  // ingress chapter's layout: rows 15:0, complete frames waiting 31:16).
+  local task check_ingress_empty();
+    for (int unsigned p = 0; p <= env.cfg.nports; p++) begin
+      bit [127:0] d;
+      env.regs.ta_read(ita_pkg::TBL_ING_PORT, p, d);
+      if (d[15:0] != 0 || d[31:16] != 0)
+        fail($sformatf(
+             "source %0d: %0d rows and %0d complete frames left in its ingress FIFO %s",
+             p,
+             d[15:0],
+             d[31:16],
+             "at quiescence"
+             ));
+    end
+  endtask
+
   virtual task body();
     bit ok;
     longint unsigned c0;
@@ -104,8 +177,14 @@ class ita_test_route_change extends ita_test_base;
     env.defer_all = 1'b1;
     env.track_lpm = 1'b1;
     stop = 1'b0;
+    core_cycles = 0;
+    core_words = 0;
+    core_held = 0;
+    core_held_sop = 0;
+    core_bm_bp = 0;
     fork
       feed();
+      watch_core();
     join_none
     repeat (2000) @(posedge env.crif.core_clk);
     for (int unsigned i = 0; i < changes; i++) begin
@@ -119,7 +198,13 @@ class ita_test_route_change extends ita_test_base;
              env.lpm_commits, env.lpm.node_writes, env.lpm.root_writes);
     if (env.lpm_commits != changes)
       fail($sformatf("%0d changes, %0d commits taken by the model", changes, env.lpm_commits));
+    $display("%s: parser input while the traffic ran: %0d core cycles, %0d %s %0d %s %0d %s", name,
+             core_cycles, core_words, "with a word taken,", core_held, "with a word held back,",
+             core_bm_bp, "without the buffer manager's ready (information)");
+    $display("%s: %0d of the cycles held back with a frame's first word offered (information)",
+             name, core_held_sop);
     check_no_leak();
+    check_ingress_empty();
     env.sb.finish();
     check_counters(edge_cfg);
     $display("%s: %0d deferred decisions, %0d changed by a commit, %0d either-way", name,

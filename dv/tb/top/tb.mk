@@ -6,7 +6,8 @@
 #              interrupts, single-domain resets); on the Edge-switch also its performance
 #              targets (line_rate: 20,000 64-byte frames with tvalid held high; line_rate_25g:
 #              the same with the 25GbE spacing; parser_burst: the ingress-FIFO burst;
-#              mc_target, incast, dwrr: the multicast, incast and DWRR targets)
+#              mc_target, incast, dwrr: the multicast, incast and DWRR targets); incast
+#              and dwrr run in Lab-min too
 # dv/tb/top/cov_report.sh $(BUILD)/test/top_edge $(BUILD)/test/top_lab reads the coverage data.
 # Every run starts from random initial state (dv/run_test.sh gives +verilator+rand+reset+2)
 # with assertions on; +verilator+error+limit lets a run report several errors before it stops.
@@ -19,7 +20,10 @@ top_TOP := ita_tb_top
 top_FILES := -F dv/tb/top/files.f
 top_CFGS := edge lab
 top_RUNS := model_parse random_unicast reset_traffic buffer_exhaust idle_latency table_writes \
-  interrupts reset_domains driver routed route_change mc_random edits learning counters shaper
+  table_range \
+  interrupts reset_domains driver routed route_change mc_random mc_random_s2 \
+  mc_random_s3 mc_random_mircpu edits learning counters shaper \
+  trace capture
 top_VFLAGS := --coverage-user --timescale 1ps/1ps
 top_ARGS_model_parse := $(TOP_COMMON_ARGS) +test=model_parse +seed=3
 top_ARGS_random_unicast := $(TOP_COMMON_ARGS) +test=random_unicast +seed=7 +frames=2000
@@ -27,6 +31,9 @@ top_ARGS_reset_traffic := $(TOP_COMMON_ARGS) +test=reset_traffic +seed=11 +frame
 top_ARGS_buffer_exhaust := $(TOP_COMMON_ARGS) +test=buffer_exhaust +seed=29
 top_ARGS_idle_latency := $(TOP_COMMON_ARGS) +test=idle_latency +seed=5 +samples=16
 top_ARGS_table_writes := $(TOP_COMMON_ARGS) +test=table_writes +seed=23 +writes=40
+# table_range: every indexed table's size as its chapter gives it (last entry answered, first
+# index past the end refused) through the AXI4-Lite table-access window.
+top_ARGS_table_range := $(TOP_COMMON_ARGS) +test=table_range +seed=97
 top_ARGS_interrupts := $(TOP_COMMON_ARGS) +test=interrupts +seed=31 +frames=150
 top_ARGS_reset_domains := $(TOP_COMMON_ARGS) +test=reset_domains +seed=37 +events=6 +frames=200
 # driver: the C driver of sw/ through DPI-C (ita_test_driver_dpi.c with sw/ita_esw_drv.c,
@@ -41,12 +48,26 @@ top_ARGS_routed := $(TOP_COMMON_ARGS) +test=routed +seed=43 +frames=1200
 top_ARGS_route_change := $(TOP_COMMON_ARGS) +test=route_change +seed=47 +changes=12
 # mc_random: unicast, flood, group, mirror and copy-to-CPU traffic with back-pressure, pause.
 top_ARGS_mc_random := $(TOP_COMMON_ARGS) +test=mc_random +seed=53 +frames=1500
+# mc_random_s2, mc_random_s3: the same test with two more seeds.
+top_ARGS_mc_random_s2 := $(TOP_COMMON_ARGS) +test=mc_random +seed=101 +frames=1500
+top_ARGS_mc_random_s3 := $(TOP_COMMON_ARGS) +test=mc_random +seed=103 +frames=1500
+# mc_random_mircpu: the same with the mirror port on the CPU port (a frame's list entry and
+# mirror copy leave the CPU port with the same bytes from two queues).
+top_ARGS_mc_random_mircpu := $(TOP_COMMON_ARGS) +test=mc_random +seed=107 +frames=1500 +mir_cpu
 # edits: egress tag push, pop, rewrite and MPLS push, swap, pop, byte for byte.
 top_ARGS_edits := $(TOP_COMMON_ARGS) +test=edits +seed=59 +frames=800
 # learning: unknown sources flood, learned, unicast; moves; aging removes idle entries.
 top_ARGS_learning := $(TOP_COMMON_ARGS) +test=learning +seed=61
-# counters: every counter table and the snapshot against the model after random runs.
+# counters: every counter table and the snapshot against the model after random runs, a
+# storm of one-beat runts, and a congestion phase reconciled with the frames lost.
 top_ARGS_counters := $(TOP_COMMON_ARGS) +test=counters +seed=67 +frames=600
+# trace: traced inject frames of every kind (bridged, flooded, routed, multicast, trapped,
+# dropped at the resolver, at admission, at the replicator; directed) under background
+# traffic; every record read back against the model's; stop, full and wrap modes; interrupt.
+top_ARGS_trace := $(TOP_COMMON_ARGS) +test=trace +seed=89 +batches=6
+# capture: random trigger words under random traffic, one-shot and wrap rounds, every entry
+# read back against the model's frames; the counter freeze at the trigger frame; interrupt.
+top_ARGS_capture := $(TOP_COMMON_ARGS) +test=capture +seed=97
 # shaper: measured queue and port shaper rates within the scheduler chapter's tolerance
 # (MEASURE shaper_queue_rate_error, shaper_port_rate_error).
 top_ARGS_shaper := $(TOP_COMMON_ARGS) +test=shaper +seed=71
@@ -62,10 +83,23 @@ top_ARGS_parser_burst := $(TOP_COMMON_ARGS) +test=parser_burst +seed=19 +burst_f
 # ports (MEASURE mc_target_ingress_drops, mc_target_copies_lost).
 top_ARGS_mc_target := $(TOP_COMMON_ARGS) +test=mc_target +seed=73 +frames=2000
 # incast: ports 1-7 send 1,500-byte frames to port 0 at line rate, port 0 to ports 1-7
+# (Lab-min: ports 1-3 at 3/5 of line rate, port 0 at line rate)
 # (MEASURE incast_port0_idle_cycles, incast_lost_to_other_ports).
 top_ARGS_incast := $(TOP_COMMON_ARGS) +test=incast +seed=79 +frames=120
-# dwrr: eight DWRR queues of port 1, backlogged, byte shares over 20,000 frames
-# (MEASURE dwrr_max_share_error); the longest run of the suite.
+# dwrr: the DWRR queues of port 1 (eight; Lab-min four), backlogged, byte shares over
+# 20,000 frames (MEASURE dwrr_max_share_error); the longest run of the suite.
 top_ARGS_dwrr := $(TOP_COMMON_ARGS) +test=dwrr +seed=83 +measure=20000 +max_cycles=6000000
 $(foreach r,$(top_RUNS_edge), \
   $(eval top_ARGS_$(r)_edge := +verilator+coverage+file+$(BUILD)/test/top_edge/$(r).dat))
+
+# incast and dwrr in Lab-min too, with the offered load chosen from its configuration (the
+# tests' headers): incast with ports 1-3 paced within what its core carries, dwrr over its four
+# queues; same plusargs and pass criteria as the Edge-switch runs.
+top_RUNS_lab := incast dwrr
+$(foreach r,$(top_RUNS_lab), \
+  $(eval top_ARGS_$(r)_lab := +verilator+coverage+file+$(BUILD)/test/top_lab/$(r).dat))
+
+# The longest runs, started first by make -j (the Makefile's TEST_FIRST): the Edge-switch's
+# dwrr is the longest chain of the suite (its build, then about 1.2 ms of simulated time).
+top_FIRST := edge/dwrr lab/dwrr edge/line_rate edge/line_rate_25g edge/reset_traffic \
+  edge/random_unicast edge/buffer_exhaust edge/driver edge/idle_latency
