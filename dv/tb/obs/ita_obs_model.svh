@@ -1,5 +1,5 @@
 // ita_obs_model: expected counters of the counter engine, from the chapter "Observability
-// unit: counter engine": per event source and index, 64-bit packets (one per event) and bytes
+// unit": per event source and index, 64-bit packets (one per event) and bytes
 // (the event's bytes); the drop-reason table is the sum of the ingress and pipeline sources.
 // hist() gives the total of an entry as it stood after a given cycle, so that a read can be
 // checked against the window between its request and its answer. cleared() is what reads

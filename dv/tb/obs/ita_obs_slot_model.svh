@@ -1,5 +1,5 @@
-// ita_obs_slot_model: the slot rules of the counter banks as the chapter "Observability unit:
-// counter engine" states them (Hazards: slots, bounded claim; Pipeline and latency), written
+// ita_obs_slot_model: the slot rules of the counter banks as the chapter "Observability unit"
+// states them (Hazards: slots, bounded claim; Pipeline and latency), written
 // for the tests that need the exact cycle in which an access issues and the deferred events
 // each bank holds. Per bank and cycle:
 //   * an event takes the bank's RAM read port in its cycle (the cycle it is on the bus);
@@ -19,7 +19,7 @@
 // issue. Counters of the hazard patterns reached are kept for the tests' coverage checks.
 class ita_obs_slot_model;
   localparam int NB = 7;
-  localparam int CLAIM_WAIT = 16;  // chapter "Observability unit: counter engine", Slots
+  localparam int CLAIM_WAIT = 16;  // chapter "Observability unit", Slots
 
   int unsigned depth[NB];
   bit flag[NB][256];

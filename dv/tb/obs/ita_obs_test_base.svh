@@ -221,7 +221,7 @@ class ita_obs_test_base;
     end
   endtask
 
-  // Access latency figures of the chapter "Observability unit: counter engine" (Pipeline
+  // Access latency figures of the chapter "Observability unit" (Pipeline
   // and latency): the answer comes 7 cycles after the issue, by cycle 24 + V at the latest,
   // and V is at most the depth of the access's banks (the chapter's table: 24 + 9, 72, 64 on
   // Edge-switch, 24 + 5, 20, 64 on Lab-min).
@@ -439,7 +439,7 @@ class ita_obs_test_base;
     if (r < 85) access (t, rand_index(t), ($urandom % 3) == 0, 1'b0, 1'b0, 8'h00, lat);
     else if (r < 92) access (t, bad_index(t), 1'($urandom), 1'b0, 1'b1, 8'h00, lat);
     else if (r < 97) access (t, rand_index(t), 1'($urandom), 1'b1, 1'b1, 8'h00, lat);
-    else access (t, rand_index(t), 1'b0, 1'b0, 1'b0, 8'h99 + 8'($urandom % 90), lat);
+    else access (t, rand_index(t), 1'b0, 1'b0, 1'b0, 8'hA0 + 8'($urandom % 80), lat);
   endtask
 
   // Every entry of every table, read (with clear at random) with no event in flight: value
@@ -528,7 +528,7 @@ class ita_obs_test_base;
     end
   endtask
 
-  task automatic run();
+  virtual task run();
     fork
       events();
       phases();
@@ -536,7 +536,7 @@ class ita_obs_test_base;
     body();
   endtask
 
-  function bit passed();
+  virtual function bit passed();
     $display("%s: %0d events (%0d cycles with both drop sources, %0d back to back on one entry)",
              name, n_evt, n_both_drop, n_b2b_same);
     $display(

@@ -1,5 +1,5 @@
 // ita_obs_test_deferred: accesses that meet a deferred event on their own counter entry
-// (chapter "Observability unit: counter engine", Hazards: slots, the access and the deferred
+// (chapter "Observability unit", Hazards: slots, the access and the deferred
 // event of its cycle). Each scenario picks a table, its bank (both drop banks for the
 // drop-reason table) and an entry E, starts from a gap that leaves no deferred event, keeps
 // the bank busy with an event in every cycle (never on E unless the scenario says so, never

@@ -1,5 +1,5 @@
-// ita_obs_test_err_latency: the timing of error answers in the chapter "Observability unit:
-// counter engine" (Access rules): a write, or an index outside the layout or range, is
+// ita_obs_test_err_latency: the timing of error answers in the chapter "Observability unit"
+// (Access rules): a write, or an index outside the layout or range, is
 // answered with err = 1 and rdata = 0 the cycle after the request (the request pulse is cycle
 // 0, as for the 8-cycle answer of a read), for every table, with and without events, and
 // also when it replaces a read still in progress (a read without clear, sent 0 to 9 cycles
@@ -38,7 +38,7 @@ class ita_obs_test_err_latency extends ita_obs_test_base;
       check(lat == 1, $sformatf("answer to an index out of range in cycle %0d, not 1", lat));
       access (t, rand_index(t), 1'($urandom), 1'b1, 1'b1, 8'h00, lat);
       check(lat == 1, $sformatf("answer to a write in cycle %0d, not 1", lat));
-      access (t, rand_index(t), 1'b0, 1'b0, 1'b0, 8'h99 + 8'($urandom % 90), lat);
+      access (t, rand_index(t), 1'b0, 1'b0, 1'b0, 8'hA0 + 8'($urandom % 80), lat);
       check(lat < 0, "an unowned table id was answered");
     end
     final_check();

@@ -1,5 +1,5 @@
-// ita_obs_test_worst: the worst-case access latency of the chapter "Observability unit:
-// counter engine" (Pipeline and latency): under any event pattern at one event per cycle per
+// ita_obs_test_worst: the worst-case access latency of the chapter "Observability unit"
+// (Pipeline and latency): under any event pattern at one event per cycle per
 // source, an access is answered by cycle 24 + V, V = the deferred events in its bank (both
 // drop banks for the drop-reason table) when it claims, and V is at most the bank depth (the
 // chapter's table per table and configuration). For each table the test builds the pattern

@@ -1,4 +1,4 @@
-// ita_tb_obs_pkg: classes of the counter engine test (one class per file).
+// ita_tb_obs_pkg: classes of the observability unit's tests (one class per file).
 package ita_tb_obs_pkg;
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -13,4 +13,11 @@ package ita_tb_obs_pkg;
   `include "ita_obs_test_starve.svh"
   `include "ita_obs_test_deferred.svh"
   `include "ita_obs_test_worst.svh"
+  `include "ita_obs_bank_model.svh"
+  `include "ita_obs_test_bank_base.svh"
+  `include "ita_obs_test_snapshot.svh"
+  `include "ita_obs_test_wm.svh"
+  `include "ita_obs_test_hist.svh"
+  `include "ita_obs_test_trace.svh"
+  `include "ita_obs_test_cap.svh"
 endpackage : ita_tb_obs_pkg
