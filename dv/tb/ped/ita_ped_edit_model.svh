@@ -64,6 +64,27 @@ class ita_ped_nh;
 endclass : ita_ped_nh
 
 class ita_ped_edit_model;
+  // What the last call of edit() applied, for the editor's trace record (chapter, Trace
+  // records: the VLAN and MPLS operations applied, VOP_NONE / MOP_NONE for one that does not
+  // apply; ttl_out the first rebuilt label's TTL where labels are pushed or swapped, else the
+  // IP TTL or hop limit written by the decrement, else 0; vid_out the outer tag's VID on
+  // egress, 0 without an outer tag).
+  static vlan_op_e    ap_op0;
+  static vlan_op_e    ap_op1;
+  static mpls_op_e    ap_mop;
+  static byte unsigned ap_ttl;
+  static logic [11:0] ap_vid;
+
+  // The same for a frame that leaves as stored (not edited): no operation, no TTL written,
+  // the input's outer tag (if any) is the output's.
+  static function void as_stored(const ref byte unsigned fin[], input hdr_vec_t present);
+    ap_op0 = VOP_NONE;
+    ap_op1 = VOP_NONE;
+    ap_mop = MOP_NONE;
+    ap_ttl = 0;
+    ap_vid = present[HDR_VLAN0] ? {fin[14][3:0], fin[15]} : 12'h000;
+  endfunction
+
   // dec(x) = x - 1, and 0 for x = 0.
   static function byte unsigned dec(byte unsigned x);
     return (x == 0) ? 8'd0 : x - 8'd1;
@@ -111,6 +132,7 @@ class ita_ped_edit_model;
     fout.delete();
     if (!asks(rw)) begin
       foreach (fin[i]) fout.push_back(fin[i]);
+      as_stored(fin, present);
       return 0;
     end
     routed = rw.routed;
@@ -188,6 +210,15 @@ class ita_ped_edit_model;
       p_in += 4;
       if (bottom) et_out = v4 ? 16'h0800 : 16'h86DD;
     end
+    // Operations applied (a pop or rewrite of a missing tag, a swap or pop that does not
+    // apply: none)
+    ap_op0 = (op0 == VOP_PUSH || (has_t0 && op0 != VOP_NONE)) ? op0 : VOP_NONE;
+    ap_op1 = (op1 == VOP_PUSH || (has_t1 && op1 != VOP_NONE)) ? op1 : VOP_NONE;
+    ap_mop = m_push ? MOP_PUSH : (m_swap ? MOP_SWAP : (m_pop ? MOP_POP : MOP_NONE));
+    if (lbls.size() > 0) ap_ttl = lbls[0][7:0];
+    else if (ip_edit) ap_ttl = ip_ttl_new;
+    else ap_ttl = 0;
+    ap_vid = (tags.size() > 0) ? tags[0][11:0] : 12'h000;
     // Tail with the IP edits (input offsets)
     for (int unsigned i = p_in; i < fin.size(); i++) tail.push_back(fin[i]);
     if (ip_edit) begin

@@ -66,10 +66,13 @@ class ita_ped_env;
     ita_ped_frame::nh_used = ta.nh_used;
     vif.router_mac         = mac_t'({$urandom, $urandom});
     sched.sb               = sb;
+    sb.core_ps             = core_ps;
+    sb.ts_base             = ts_t'($urandom);
     foreach (mac[p]) begin
       mac[p]           = new(mvif[p], vif, p);
       mac[p].sb        = sb;
       mac[p].period_ps = (p < int'(NM)) ? tx_ps[p] : ctrl_ps;
+      sb.tx_ps[p]      = mac[p].period_ps;
       mvif[p].rst_n    = 1'b0;
       mvif[p].tready   = 1'b0;
       mvif[p].pause    = 1'b0;
@@ -111,6 +114,7 @@ class ita_ped_env;
     vif.evt_drop_busy <= 1'b0;
     vif.tx_enable     <= tx_en;
     vif.ta_req        <= '0;
+    vif.ts            <= ts_t'(sb.ts_base + ts_t'(vif.cyc));
   endfunction
 
   task start();
@@ -235,6 +239,9 @@ class ita_ped_env;
       busy = (busy_pct != 0) && ($urandom_range(0, 99) < busy_pct);
       vif.evt_drop_busy <= busy;
       sb.sample_drop(busy);
+      foreach (mac[p]) sb.note_port_reset(p, (mac[p].rst_left > 0) || (mvif[p].rst_n !== 1'b1));
+      sb.sample_trc();
+      vif.ts <= ts_t'(sb.ts_base + ts_t'(vif.cyc));
       for (int p = 0; p < int'(NM); p++) begin
         int unsigned pct;
         pct = (tx_en[p] || (en_back_pct == 0)) ? en_toggle_pct : en_back_pct;
@@ -393,8 +400,20 @@ class ita_ped_env;
     $display("MEASURE ped_ta_read_latency_min = %0d cycles", ta.rd_lat_lo);
     $display("MEASURE ped_ta_read_latency_max = %0d cycles", ta.rd_lat_hi);
     $display("MEASURE ped_init_done_after_reset_max = %0d cycles", init_hi);
-    $display("SUMMARY edits: %0d edited frames received, %0d transmit events at their exact cycle",
-             sb.n_edited_rx, sb.n_evt_exact);
+    $display("SUMMARY edits: %0d edited frames received", sb.n_edited_rx);
+    $display("SUMMARY transmit events: %0d o_evt_tx, %0d of them against the upper bound %s",
+             sb.n_evt_tx, sb.n_evt_bound,
+             $sformatf("(MAC's last beat to o_evt_tx min %0d max %0d core cycles)", sb.evt_lat_lo,
+                       sb.evt_lat_hi));
+    $display("SUMMARY aborts: DROP_TX_ABORT_BAD %0d (bad frames received %0d), %s %0d (%s %0d)",
+             sb.n_bad_evt, sb.n_bad_rx, "DROP_TX_ABORT_RESET", sb.n_rst_evt,
+             "frames lost to port resets", sb.n_lost_port);
+    $display("SUMMARY trace records: o_trc_edit %0d (%0d at their exact cycle), o_trc_tx %0d %s",
+             sb.n_trc_ed, sb.n_trc_ed_exact, sb.n_trc_tx,
+             $sformatf("(sent %0d, bad %0d, port reset %0d, disabled %0d)", sb.n_trc_tx_kind[0],
+                       sb.n_trc_tx_kind[1], sb.n_trc_tx_kind[2], sb.n_trc_tx_kind[3]));
+    $display("SUMMARY trace records: %0d transmit records required and present, %s %0d",
+             sb.n_trc_tx_need, "missing (errors)", sb.n_trc_tx_miss);
     begin
       string ds;
       ds = "";

@@ -37,6 +37,16 @@ class ita_ped_frame;
   bit exp_fixed = 0;  // the expected frame is given (corpus), not the model's
   byte unsigned fixed[$];
   bit idle_at_rsp = 0;  // the port's context was idle with an empty FIFO at t_rsp
+  // The editor's trace record expected for a traced frame (chapter, Trace records), from the
+  // bench's editor model
+  bit tr_routed = 0;
+  vlan_op_e tr_op0 = VOP_NONE;
+  vlan_op_e tr_op1 = VOP_NONE;
+  mpls_op_e tr_mop = MOP_NONE;
+  byte unsigned tr_ttl = 0;
+  logic [11:0] tr_vid = '0;
+  // Transmit side: the MAC took the frame's last beat (core cycle of the model's step)
+  longint t_rx = -1;
 
   function new(int unsigned id, int unsigned port, int unsigned queue, ita_ped_buf b);
     this.id = id;
@@ -90,8 +100,14 @@ class ita_ped_frame;
       delta  = 0;
       edited = 0;
       nbub   = 0;
+      ita_ped_edit_model::as_stored(b.data, pkt.present);
+      // The editor record of a CPU-port frame reports no tag (editor chapter, "Trace
+      // records": vid_out is 0 on the CPU port).
+      if (is_cpu()) ita_ped_edit_model::ap_vid = '0;
+      tr_routed = 0;
     end else begin
       delta = ita_ped_edit_model::edit(b.data, pkt.present, pkt.off, pkt.rw, nh, rmac, edata);
+      tr_routed = pkt.rw.routed;
       if (exp_fixed) begin
         edata = fixed;
         delta = int'(fixed.size()) - int'(b.len);
@@ -99,7 +115,18 @@ class ita_ped_frame;
       edited = ita_ped_edit_model::edits(pkt.present, pkt.rw);
       nbub   = ita_ped_edit_model::bubbles(b.len, delta, edited);
     end
+    tr_op0   = ita_ped_edit_model::ap_op0;
+    tr_op1   = ita_ped_edit_model::ap_op1;
+    tr_mop   = ita_ped_edit_model::ap_mop;
+    tr_ttl   = ita_ped_edit_model::ap_ttl;
+    tr_vid   = ita_ped_edit_model::ap_vid;
     resolved = 1;
+  endfunction
+
+  // Bubble slots the read context issues for this frame: none for a discarded frame (chapter,
+  // Read contexts: a discarded frame has no plan and no bubbles).
+  function int unsigned slot_bubbles();
+    return discard ? 0 : nbub;
   endfunction
 
   function int unsigned words_total();

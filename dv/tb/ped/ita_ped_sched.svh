@@ -126,7 +126,7 @@ class ita_ped_sched;
       f.idle_at_rsp = (loadq[p].size() == 0) &&
           ((last_f[p] == null) ||
            ((last_f[p].t_rd_last >= 0) && (last_f[p].t_rd_last + IDLE_AFTER <= vif.cyc) &&
-            ((last_f[p].nbub == 0) || (last_f[p].t_evt >= 0))));
+            ((last_f[p].slot_bubbles() == 0) || (last_f[p].t_evt >= 0))));
       loadq[p].push_back(f);
       bm.walks[p].push_back(f);
       sb.responded(f);

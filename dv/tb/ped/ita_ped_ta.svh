@@ -71,6 +71,11 @@ class ita_ped_ta;
     for (int unsigned i = 0; i < 2 * nh_used; i++) preload_q.push_back(i);
   endfunction
 
+  // Every preload write issued and answered.
+  function bit preload_done();
+    return (preload_q.size() == 0) && (t_req < 0);
+  endfunction
+
   // A frame not yet received uses next hop n.
   function bit in_use(int unsigned n);
     foreach (sched.pend[p]) foreach (sched.pend[p][i]) if (sched.pend[p][i].uses_nhop(n)) return 1;

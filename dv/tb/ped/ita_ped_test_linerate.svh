@@ -1,6 +1,7 @@
 // ita_ped_test_linerate: the MACs always ready, no pause. Phase 1: 64-byte frames back to back
 // on every port, the scheduler model keeping each port's queue filled; over a window of
-// tx_clk cycles each MAC port's busy share is measured. On Edge-switch the specification's
+// tx_clk cycles (opened once o_init_done is up, the table preload written and 600 core
+// cycles of traffic passed) each MAC port's busy share is measured. On Edge-switch the specification's
 // rate rule covers every port at line rate (one beat per tx_clk cycle, 64 bits at
 // 390.625 MHz): every cycle of the window must carry a beat. On Lab-min the 128-bit core is
 // below four ports at line rate (specification: not sustainable), the share is reported only.
@@ -38,7 +39,10 @@ class ita_ped_test_linerate extends ita_ped_test_base;
   endtask
 
   task measure();
-    // Wait for the ports to be busy, then open the window.
+    // The unit takes no dequeue before o_init_done (the next-hop sweep, NHOPS cycles after the
+    // core reset; chapter, Next-hop rewrite half) and the bench's table preload follows it:
+    // wait for both, then for the ports to be busy, then open the window.
+    while (!(env.init_seen && env.vif.init_done && env.ta.preload_done())) @(posedge env.vif.clk);
     env.wait_cycles(600);
     foreach (env.mac[p]) begin
       env.mac[p].m_cycles = 0;

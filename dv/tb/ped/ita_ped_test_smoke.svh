@@ -7,23 +7,26 @@
 // gearbox returns and are not timed. Then two frames queued on each port (the second frame's
 // first read in the cycle after the first frame's final read, sent and discarded), one
 // discarded frame per MAC port, and a short random run with back-pressure, pause, multicast
-// and bad cell counts. Final read (or last bubble) to o_evt_tx and final read to the drop
-// event are checked by the scoreboard on every frame. Each LATENCY line prints the measured
+// and bad cell counts. A discarded frame has no bubbles: its next frame's first read comes 1
+// cycle after its final read. The transmit events (after the MAC took a frame's last beat),
+// the final read to the drop event and the trace records are checked by the scoreboard on
+// every frame. Each LATENCY line prints the measured
 // minimum and maximum against the chapter's figure.
 class ita_ped_test_smoke extends ita_ped_test_base;
   // Measured latencies: samples, minimum, maximum
-  int unsigned n_first  = 0;
-  int          first_lo = 1000;
-  int          first_hi = -1;
-  int unsigned n_word   = 0;  // next word of the same cell (Lab-min)
-  int          word_lo  = 1000;
-  int          word_hi  = -1;
-  int unsigned n_cell   = 0;  // next cell's first read after the first read of the cell before
-  int          cell_lo  = 1000;
-  int          cell_hi  = -1;
-  int unsigned n_next   = 0;  // final read to the port's next frame's first read
-  int          next_lo  = 1000;
-  int          next_hi  = -1;
+  int unsigned n_first     = 0;
+  int          first_lo    = 1000;
+  int          first_hi    = -1;
+  int unsigned n_word      = 0;  // next word of the same cell (Lab-min)
+  int          word_lo     = 1000;
+  int          word_hi     = -1;
+  int unsigned n_cell      = 0;  // next cell's first read after the first read of the cell before
+  int          cell_lo     = 1000;
+  int          cell_hi     = -1;
+  int unsigned n_next      = 0;  // final read to the port's next frame's first read
+  int          next_lo     = 1000;
+  int          next_hi     = -1;
+  int unsigned n_next_disc = 0;  // ... of them after a discarded frame
   // Figures of the chapter's latency table: dequeue response to the first read request 1,
   // next word of a cell 1, the next-cell loop BM_RD_LAT + 1, final read to the next frame 1
   // to 5 (the wait for the plan), plus one cycle per bubble of the first frame.
@@ -119,6 +122,8 @@ class ita_ped_test_smoke extends ita_ped_test_base;
   task pair(int unsigned p, bit disabled);
     ita_ped_frame f[2];
     int unsigned ports[$];
+    int unsigned nb;
+    int unsigned hi;
     ports.push_back(p);
     if (p < NM) env.tx_en[p] = !disabled;
     env.sched.rsp_pct = 0;
@@ -129,18 +134,32 @@ class ita_ped_test_smoke extends ita_ped_test_base;
     env.sched.rsp_pct = 100;
     env.drain();
     env.tx_en = '1;
-    minmax(f[1].t_rd_first - f[0].t_rd_last - f[0].nbub, n_next, next_lo, next_hi);
-    if (f[1].t_rd_first - f[0].t_rd_last < FINAL_TO_NEXT + f[0].nbub ||
-        f[1].t_rd_first - f[0].t_rd_last > FINAL_TO_NEXT_MAX + f[0].nbub) begin
+    // A discarded frame has no plan and no bubbles (chapter, Read contexts; latency table:
+    // "A discarded frame has no plan and no bubbles: 1"): its next frame's first read comes
+    // exactly FINAL_TO_NEXT cycles after its final read.
+    nb = f[0].slot_bubbles();
+    hi = f[0].discard ? FINAL_TO_NEXT : FINAL_TO_NEXT_MAX;
+    if (f[0].discard != disabled)
       error($sformatf(
-            "%s: first read %0d cycles after the final read of %s (%0d bubbles), %s %0d to %0d",
+            "%s: discard mark %0d on a pair with the port %s",
+            f[0].str(),
+            f[0].discard,
+            disabled ? "disabled" : "enabled"
+            ));
+    if (disabled) n_next_disc++;
+    minmax(f[1].t_rd_first - f[0].t_rd_last - nb, n_next, next_lo, next_hi);
+    if (f[1].t_rd_first - f[0].t_rd_last < FINAL_TO_NEXT + nb ||
+        f[1].t_rd_first - f[0].t_rd_last > hi + nb) begin
+      error($sformatf(
+            "%s: first read %0d cycles after the final read of %s (%0d bubbles%s), %s %0d to %0d",
             f[1].str(),
             f[1].t_rd_first - f[0].t_rd_last,
             f[0].str(),
-            f[0].nbub,
+            nb,
+            f[0].discard ? ", discarded" : "",
             "specification",
-            FINAL_TO_NEXT + f[0].nbub,
-            FINAL_TO_NEXT_MAX + f[0].nbub
+            FINAL_TO_NEXT + nb,
+            hi + nb
             ));
     end
   endtask
@@ -185,6 +204,7 @@ class ita_ped_test_smoke extends ita_ped_test_base;
     require(n_first == 3 * NP && n_cell > 0 && ((WPC == 1) || (n_word > 0)),
             "idle latencies on every port");
     require(n_next == NP + NM, "final read to the next frame's first read, sent and discarded");
+    require(n_next_disc == NM, "final read of a discarded frame to the next frame's first read");
     require(env.sched.n_idle_load >= 3 * NP, "loads of descriptors that reach an idle context");
     require(env.sb.n_drop_evt >= NM, "a discarded frame on every MAC port");
     require(env.sb.n_cpu_rx > 0 && env.sb.n_mcast_rx > 0 && env.sb.n_bad_rx > 0,

@@ -3,8 +3,8 @@
 //
 // Function: the bench plays the queue manager and scheduler (dequeue responses, credits,
 // pause), the buffer manager (cell read responses), the control unit (transmit enables, table
-// access) and the event merge (busy); it drives those inputs on the falling edge of clk and
-// samples the unit's outputs there.
+// access, timestamp) and the event merge (busy); it drives those inputs on the falling edge of
+// clk and samples the unit's outputs there (the trace taps among them).
 interface ita_tb_ped_if (
     input logic clk
 );
@@ -30,6 +30,10 @@ interface ita_tb_ped_if (
   cnt_evt_t                        evt_drop;
   logic                            evt_drop_busy;
   logic                            irq_underrun;
+  // Timestamp (driven by the bench) and the packet-trace taps of the editor and transmit side
+  ts_t                             ts;
+  trc_tap_t                        trc_edit;
+  trc_tap_t                        trc_tx;
   // Control unit: router MAC register; next-hop sweep done
   mac_t                            router_mac;
   logic                            init_done;
