@@ -32,8 +32,8 @@ CFG_lab := ita_cfg_pkg::CFG_LAB
 RTL_F := rtl/ita_esw.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab formal corpus corpus-check \
-  clean synth synth-lab synth-lab-sta synth-unit pnr cover-points
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants corpus \
+  corpus-check clean synth synth-lab synth-lab-sta synth-unit pnr cover-points coverage
 all: lint sw test elab
 
 # ---------------------------------------------------------------------------------------------
@@ -89,6 +89,13 @@ endif
 VFLAGS_TEST := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 --build-jobs 2 \
   -CFLAGS -O1 lint/verilator.vlt
+# COV=1: line and branch coverage (--coverage-line) in every testbench's build, and every run
+# writes its coverage data to $(BUILD)/test/<tb>_<cfg>/<run>.dat (read by make coverage). A
+# binary built without it is not rebuilt when COV changes: use a BUILD of its own.
+COV ?=
+ifneq ($(COV),)
+VFLAGS_TEST += --coverage-line
+endif
 
 # $(1) testbench, $(2) configuration
 define tb_build_rule
@@ -105,7 +112,8 @@ endef
 define tb_run_rule
 $(BUILD)/test/$(1)_$(2)/$(3).result: $(BUILD)/test/$(1)_$(2)/V$($(1)_TOP)
 	@dv/run_test.sh $(BUILD)/test/$(1)_$(2) V$($(1)_TOP) $(3) "$(1)/$(2)/$(3)" \
-	  $($(1)_ARGS_$(3)) $($(1)_ARGS_$(3)_$(2))
+	  $($(1)_ARGS_$(3)) $($(1)_ARGS_$(3)_$(2)) \
+	  $(if $(COV),+verilator+coverage+file+$(BUILD)/test/$(1)_$(2)/$(3).dat)
 TEST_RESULTS += $(BUILD)/test/$(1)_$(2)/$(3).result
 endef
 
@@ -120,13 +128,41 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-run || true
 	@dv/summarize.sh $(TEST_RESULTS)
 
-.PHONY: test-run
-test-run: $(TEST_RESULTS)
+# Order of the runs for make -j. The runs a testbench lists in <tb>_FIRST (as <cfg>/<run>:
+# its longest runs) should start as soon as their build is done: make -j starts the
+# prerequisites of test-run in their order, but a run met while its build was still going is
+# taken up again only in make's next pass over the list, after the runs met for the first time.
+# So the builds of those runs come first, then every other run, then the listed runs and
+# right after them the other runs of their builds.
+TEST_FIRST := $(foreach t,$(SEL_TBS),$(foreach r,$($(t)_FIRST), \
+  $(filter $(BUILD)/test/$(t)_$(r).result,$(TEST_RESULTS))))
+TEST_FIRST_DIRS := $(sort $(dir $(TEST_FIRST)))
+TEST_FIRST_BINS := $(foreach t,$(SEL_TBS),$(foreach c,$($(t)_CFGS), \
+  $(if $(filter $(BUILD)/test/$(t)_$(c)/,$(TEST_FIRST_DIRS)), \
+  $(BUILD)/test/$(t)_$(c)/V$($(t)_TOP))))
+TEST_LATE := $(filter $(addsuffix %,$(TEST_FIRST_DIRS)),$(TEST_RESULTS))
 
-# cover-points: the bins hit by the top-level runs' covergroups (after make test TB=top); not
-# the line and branch coverage target of the requirements, which is not built
+.PHONY: test-run
+test-run: $(TEST_FIRST_BINS) \
+  $(filter-out $(TEST_LATE),$(TEST_RESULTS)) $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TEST_LATE))
+
+# cover-points: the bins hit by the top-level runs' covergroups (after make test TB=top)
 cover-points:
 	dv/tb/top/cov_report.sh $(BUILD)/test/top_edge $(BUILD)/test/top_lab
+
+# coverage: after make test COV=1 with the same BUILD, TB and CFG, the line and branch coverage
+# of the RTL (rtl/) merged over those runs, per unit and whole, against 90 % with the
+# exclusions of dv/coverage/exclusions.txt (dv/coverage/cov_rtl.sh), and the test plan's cover
+# points, each hit by some top-level run (dv/coverage/cov_points.sh). Fails on a missing data
+# file, a line it cannot read, a figure below 90 % or a cover point not hit.
+.PHONY: coverage
+coverage:
+	@st=0; \
+	dv/coverage/cov_rtl.sh $(BUILD)/coverage dv/coverage/exclusions.txt \
+	  $(TEST_RESULTS) || st=1; \
+	dv/coverage/cov_points.sh doc/testplan_top.rst \
+	  $(sort $(dir $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)))) || st=1; \
+	if [ $$st -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; echo "coverage: PASS"
 
 # ---------------------------------------------------------------------------------------------
 # sw: the C driver and register header (sw/) compiled with warnings as errors, as C99 and as
@@ -147,6 +183,15 @@ sw:
 # ---------------------------------------------------------------------------------------------
 formal:
 	dv/formal/run_formal.sh $(BUILD)
+
+# ---------------------------------------------------------------------------------------------
+# mutants: the deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of the
+# project under $(BUILD)/mutants and run against its test; needs the results of make test in
+# the same BUILD (the unmutated baseline of every test named there)
+# ---------------------------------------------------------------------------------------------
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+mutants:
+	dv/mutants/run_mutants.sh $(BUILD) $(MUTANT_JOBS)
 
 # ---------------------------------------------------------------------------------------------
 # corpus: the scapy-built directed cases in tests/cases/
@@ -231,7 +276,7 @@ synth-lab-sta:
 # routing and the final report, then syn/unit/pnr_check.tcl per unit: every net routed, no
 # router DRC violation, no negative setup or hold slack at the slow and fast corners.
 # PNR_UNITS selects the units (default: all of them).
-PNR_UNITS ?= prs em lpm rsv qm sch ing bm ped
+PNR_UNITS ?= prs em lpm rsv qm sch ing bm ped obs mcr ctl
 pnr:
 	@set -e; for u in $(PNR_UNITS); do \
 	  echo "pnr: unit $$u"; \
@@ -243,10 +288,11 @@ pnr:
 	  tail -n 1 $$r | grep -qx "pnr_check: PASS" || { echo "pnr: FAILED: unit $$u"; exit 1; }; \
 	done; echo "pnr: PASS: $(PNR_UNITS)"
 
-# synth-unit: one core unit alone, Edge-switch configuration, ASAP7 slow corner, through
-# flow step UNIT_STEP (floorplan, place, cts or grt); UNIT = prs em rsv qm sch ing bm ped.
-# syn/unit/summary.sh prints the setup figures and fails on a missing report or a
-# negative worst slack.
+# synth-unit: one unit alone, Edge-switch configuration (Lab-min with ITA_CFG=lab), ASAP7
+# slow corner, through flow step UNIT_STEP (synth, floorplan, place, cts or grt); UNIT = prs
+# em lpm rsv qm sch ing bm ped obs mcr ctl. syn/unit/summary.sh prints the synthesis figures
+# (UNIT_STEP=synth) or the setup figures and fails on a missing report or a negative worst
+# slack.
 UNIT_STEP ?= floorplan
 synth-unit:
 	$(call FLOW,unit) UNIT=$(UNIT) $(UNIT_STEP)
