@@ -370,10 +370,19 @@ flow is not kept (the architecture chapter, "Ordering, flow control, errors"), s
 listed apart. A received frame is found by its tag; the pending copy of that frame for the
 port is taken (where a frame has several copies for one port, the one whose bytes match) and
 checked for bytes, abort flag and order; copies ahead of it in its list are lost (an error
-unless ``may_lose``), and a lost copy that arrives later is an order error. A frame predicted
-dropped that leaves, an unknown tag, a second frame for a copy already received and an aborted
-frame are errors (during a reset window they are counted as tolerated instead). At the end:
-every pending copy is lost (same rule), an either-way frame must match one of its two
+unless ``may_lose``), and a lost copy that arrives later is an order error. Copies of one frame
+to one port can have the same bytes in different queues (a list entry and a mirror copy to the
+CPU port, where frames leave unedited; a mirror copy and an unedited forwarded frame): on the
+CPU port the frame is taken for its copy in the queue of its dequeue (the queue manager's
+dequeue responses to the CPU port, by ingress port and ingress timestamp, which the trap
+header carries; a frame whose matching copies are all in other queues is an error, and so is,
+outside resets, a frame whose header names no dequeue); on the
+other ports for the matching copy with the fewest copies ahead of it in its list (then the
+higher queue), and when a copy is later found still ahead in its list while a same-bytes
+sibling was taken and nothing has left from its own list since, the two are swapped. A frame
+predicted dropped that leaves, an unknown tag, a second frame for a copy already received and
+an aborted frame are errors (during a reset window they are counted as tolerated instead). At
+the end: every pending copy is lost (same rule), an either-way frame must match one of its two
 predictions exactly; the counters read through AXI4-Lite must match the model's:
 deterministic drop reasons equal (less the frames an untimed drop took first); untimed drops
 of the drop-reason table against the frames lost whole (a unicast frame is one drop there, a
@@ -388,7 +397,7 @@ route_change on the Edge-switch, learning, counters, mc_target) every untimed co
 zero (``route_change`` on Lab-min reconciles ingress overflow drops: its core carries less
 than its four ports). ``finish()``
 also counts the confirmed frames by resolver row, the copies received by kind and the copies
-received at the CPU port by trap reason.
+received at the CPU port by the trap reason each copy carries.
 
 A deferred prediction waits (``ST_UNDECIDED``) until ``decide()`` gives it the decision for the
 table its lookups saw; its copies then join their order lists at the place of its frame id; a
@@ -427,6 +436,154 @@ hit and the bins not hit):
 
 The figures of the last run are in :doc:`testplan_top`, "Cover points".
 
+Line and branch coverage of the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements ask for 90 % of the RTL's lines and branches, every exclusion with a reason,
+and the test plan's cover points. ``make test COV=1`` builds every testbench with Verilator's
+``--coverage-line`` and every run writes its data file ``$(BUILD)/test/<tb>_<cfg>/<run>.dat``
+(the top-level and parser benches' covergroup data goes into the same file). ``make coverage``
+with the same ``BUILD``, ``TB`` and ``CFG`` then:
+
+* merges the data files of every selected run (every testbench and configuration) with
+  ``verilator_coverage --write`` (``dv/coverage/cov_rtl.sh``) and counts the points of the
+  files under ``rtl/`` only (the testbenches' own code is not counted). A point is hit when
+  any instance of its module in any run hit it. Lines are the source lines of Verilator's
+  line points, a line hit when a point holding it was; branches are its ``if``, ``else``,
+  ``case`` and conditional-operator points. It prints, for each unit (a folder of ``rtl/``)
+  and for the whole RTL, the lines and branches hit and their percentages, and writes the
+  points not hit to ``$(BUILD)/coverage/missed.txt``; a run's data file older than its binary
+  or with a line that is not coverage data is an error, a file under ``rtl/`` without any
+  point a note;
+* fails when a selected run has no result or no data file, when a data file holds no line
+  coverage (a build without ``COV=1``), when a line of the merged data or of the exclusion
+  file cannot be read, when a unit has no coverage point (unless the exclusion file lists the
+  unit's folder, with its reason), or when a unit's or the whole RTL's
+  line or branch figure is below 90 %;
+* runs ``dv/tb/top/cov_report.sh`` on the selected top-level folders
+  (``dv/coverage/cov_points.sh``) and fails when a covergroup item of the table of
+  :doc:`testplan_top`, "Cover points", has no bin hit in any of them, or is not in the data,
+  or when no top-level run is selected. The bins that may stay unhit are given there in prose
+  only, so bins are not checked one by one.
+
+Exclusions are kept in one file, ``dv/coverage/exclusions.txt``: a file and line range (or a
+unit's folder), and the reason, one a line; an entry without a reason is an error, one that
+matches no point of the runs read is printed as a note. The RTL carries no coverage pragmas.
+
+Cost of the coverage build, measured on one Lab-min top-level build and one run
+(``random_unicast``) on a shared, loaded machine (so the times are rough):
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - without ``COV=1``
+     - with ``COV=1``
+   * - build of the Lab-min top-level bench
+       (``make BUILD=... build/.../test/top_lab/Vita_tb_top``)
+     - 243 s (Verilator's report: 28 s to C++, 211 s to compile; 26.1 MB of C++)
+     - 1,847 s (30 s to C++, 1,813 s to compile; 43.9 MB of C++): one C++ file holding the
+       registration of the coverage points (about 21,000 calls in one function) compiled
+       alone for about 25 minutes
+   * - run ``random_unicast`` of Lab-min
+     - 82 s simulator walltime (while the coverage build ran)
+     - 59 s simulator walltime (with another run beside it); the load differed, so no
+       slow-down from the coverage points can be read from these two figures
+
+With this cost, adding ``--coverage-line`` to the builds of ``make test`` (the CI's ten-minute
+stage) is not proposed: the coverage data comes from a build of its own (``COV=1`` in a
+``BUILD`` of its own), in the half-hour stage if at all. Not tried yet: splitting that function
+(Verilator's ``--output-split-cfuncs``) or compiling Verilator's slow-path files with less
+optimisation, either of which may shorten the build.
+
+Figures of a subset, not of the whole suite: the parser and control testbenches in Lab-min
+(``make test COV=1 TB="prs ctl" CFG=lab``, 21 runs, all passing) and 19 of the 25 Lab-min
+top-level runs (``buffer_exhaust``, ``counters``, ``driver``, ``edits``, ``idle_latency``,
+``interrupts``, ``learning``, ``mc_random`` and its three variants, ``model_parse``,
+``random_unicast``, ``reset_domains``, ``reset_traffic``, ``routed``, ``shaper``,
+``table_writes``, ``trace``), merged by ``dv/coverage/cov_rtl.sh`` called on those runs' results
+(the script of ``make coverage``; ``make coverage TB="top prs ctl" CFG=lab`` itself fails on
+that folder, as it must, for the runs not there). Not in it: ``dwrr``, ``capture`` and
+``route_change`` (not run, for time), ``incast`` (fails, a known issue, and a run that ends
+on an error writes no data file), ``table_range`` (added after the coverage build, so that
+binary does not know it); no Edge-switch run and no other unit testbench. ``interrupts``
+failed in this tree with and without ``COV=1`` (its IRQ_STATUS against the model) and its data
+is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines hit
+     - branches hit
+   * - ``bm``
+     - 723 / 751 (96.3 %)
+     - 305 / 334 (91.3 %)
+   * - ``common``
+     - 173 / 173 (100.0 %)
+     - 95 / 95 (100.0 %)
+   * - ``ctl``
+     - 370 / 370 (100.0 %)
+     - 203 / 204 (99.5 %)
+   * - ``em``
+     - 597 / 606 (98.5 %)
+     - 232 / 242 (95.9 %)
+   * - ``ing``
+     - 594 / 604 (98.3 %)
+     - 233 / 246 (94.7 %)
+   * - ``lpm``
+     - 189 / 206 (91.7 %)
+     - 74 / 83 (89.2 %), below 90 %
+   * - ``mcr``
+     - 202 / 203 (99.5 %)
+     - 88 / 92 (95.7 %)
+   * - ``obs``
+     - 919 / 993 (92.5 %)
+     - 343 / 407 (84.3 %), below 90 %
+   * - ``ped``
+     - 743 / 753 (98.7 %)
+     - 338 / 353 (95.8 %)
+   * - ``pkg``
+     - excluded (no point)
+     - excluded (no point)
+   * - ``prs``
+     - 452 / 485 (93.2 %)
+     - 149 / 167 (89.2 %), below 90 %
+   * - ``qm``
+     - 149 / 166 (89.8 %), below 90 %
+     - 64 / 79 (81.0 %), below 90 %
+   * - ``rsv``
+     - 416 / 443 (93.9 %)
+     - 191 / 216 (88.4 %), below 90 %
+   * - ``sch``
+     - 243 / 245 (99.2 %)
+     - 86 / 88 (97.7 %)
+   * - ``top``
+     - 88 / 88 (100.0 %)
+     - 14 / 14 (100.0 %)
+   * - whole RTL
+     - 5,858 / 6,086 (96.3 %)
+     - 2,415 / 2,620 (92.2 %)
+
+On this subset the target is not met: six units are below 90 % of their branches (and the
+queue manager of its lines). The points not hit have not been analysed for reachability and
+none is excluded. The cover points of the test plan on these Lab-min runs: every item is hit
+but ``cg_coll.x_stage_eg_bp``, which the test plan expects Lab-min not to hit (no collision is
+possible there); its Edge-switch runs were not in the subset, so ``cov_points.sh`` fails here.
+
+The one exclusion is the folder of the shared packages (``rtl/pkg``): no package file has a
+coverage point in the data, so the functions of the packages (there and in the units'
+packages) are not measured. Nineteen files under ``rtl/`` have no point in these runs and are
+printed as notes: the packages, the two configuration wrappers (the testbench instantiates the
+switch itself) and ``ita_ped_nh_ram``. In a small example built with the same Verilator,
+concurrent and immediate assertions and an elaboration check in a generate block gave no
+coverage point, and a check in an initial block one branch point that every run hits; code of
+a configuration not built is not in its data at all.
+
+Not yet measured: the whole suite (every testbench in both configurations) has not been run
+with ``COV=1``, so no figure of the complete merge exists; expression, toggle and FSM coverage
+are not measured; ``make coverage`` is not part of the CI.
+
 What this environment does not do yet
 -------------------------------------
 
@@ -449,4 +606,5 @@ What this environment does not do yet
   the phase after the resets with a baseline reading.
 * The ingress FIFOs are filled for the parser burst by stopping the core clock in the
   testbench, as the register map has no ingress hold control.
-* No make target reads the coverage data yet (``dv/tb/top/cov_report.sh`` is run by hand).
+* Line and branch coverage (``make coverage``) has been read on a subset of the runs only
+  (see "Coverage").
