@@ -8,7 +8,7 @@
 // frame_events() gives the events one frame causes as the units' chapters define them:
 // ingress drop (every drop of the aggregator), malformed (every parse result with the
 // malformed mark), trap (every descriptor that delivers a frame to the CPU port with a trap
-// reason).
+// reason), trace complete (every traced inject frame).
 class ita_mdl_irq;
   localparam int unsigned EV_ING_DROP = 0;
   localparam int unsigned EV_PRS_MALFORMED = 1;
@@ -115,6 +115,9 @@ class ita_mdl_irq;
     if (x.parsed && x.desc.action == ita_pkg::ACT_FORWARD && int'(x.desc.dst_port) == cpu_port &&
         x.desc.trap_reason != ita_pkg::TRAP_NONE)
       ev[EV_RSV_TRAP] = 1'b1;
+    // A traced inject frame ends its trace with a LAST record (its drop, or the transmit of
+    // each copy), and the tracer is enabled after reset (chapter "Packet tracer").
+    if (x.frm != null && x.frm.trace && int'(x.frm.src_port) == cpu_port) ev[EV_OBS_TRACE] = 1'b1;
     return ev;
   endfunction
 endclass : ita_mdl_irq
