@@ -2,13 +2,13 @@
 # Runs one simulation of a testbench and writes <dir>/<run>.result (PASS or FAIL and why).
 # A run passes only when the simulator exits 0, prints "TEST PASSED" and prints no error.
 # Usage: run_test.sh DIR BINARY RUN LABEL [PLUSARGS...]
-# A wall-clock limit (ITA_TEST_TIMEOUT seconds, 2,400 by default: the longest Edge-switch
-# performance runs take over ten minutes on a loaded machine) ends a run that hangs; the
-# run then fails. Each testbench also has its own cycle watchdog.
+# A wall-clock limit (ITA_TEST_TIMEOUT seconds, 3,600 by default: the longest Edge-switch
+# runs, capture and dwrr, take over ten minutes and on a loaded machine past half an hour)
+# ends a run that hangs; the run then fails. Each testbench also has its own cycle watchdog.
 set -u
 dir=$1; bin=$2; run=$3; label=$4; shift 4
 log=$dir/$run.log
-timeout "${ITA_TEST_TIMEOUT:-2400}" "$dir/$bin" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+timeout "${ITA_TEST_TIMEOUT:-3600}" "$dir/$bin" +verilator+rand+reset+2 "$@" >"$log" 2>&1
 rc=$?
 verdict=PASS; why=""
 if [ $rc -ne 0 ]; then verdict=FAIL; why="exit code $rc"; fi
