@@ -385,6 +385,15 @@ sign-off check and no ``make pnr`` pass. This is a miss of this release; its bes
 those of global routing above (setup +193.6 ps at the slow corner, hold +40.2 ps at the fast
 corner, no overflow).
 
+A second run of ``make pnr PNR_UNITS=prs`` (commit fbe6448; the parser, the common cells and
+the parse-result types are the same in the release) on a machine shared with the release's
+other builds (load average 17 to 38 on 8 cores, 3 threads for the flow) took synthesis to
+global routing in 65 minutes and global routing in 46, and passed the router's pin access.
+Its first pass of detailed routing (1 hour) ended with 9,566 violations; the second pass had
+brought them to 4,950 at 60 percent when the run was stopped, after 2 hours 30 minutes of
+detailed routing, to free the machine for the release's test run. The parser still has no
+routed figure, DRC count or sign-off check; its best figures remain those of global routing.
+
 
 Units alone, Edge-switch configuration (commit ec10f9a)
 --------------------------------------------------------
@@ -591,16 +600,19 @@ Whole design, ``make synth``, hierarchical synthesis
      dispatcher's editor holds a register array ``prev_r`` of 9 entries of 512 bits
      (``ita_ped_edit``, 4,608 bits) that Yosys infers as a memory, above the flow's limit of
      4,096 bits for a memory in flops (``SYNTH_MEMORY_MAX_BITS``) and above the size from
-     which the RAM map puts arrays in macros. ``make synth`` fails there on this commit: an
-     open defect of the dispatcher (Lab-min, 5 x 128 bits, is not affected).
+     which the RAM map puts arrays in macros. ``make synth`` fails there on this commit (Lab-min,
+     5 x 128 bits, is not affected). Corrected later in this release: the editor's previous
+     words (``prev_r``, ``prev2_r``) are packed arrays of flops, which Yosys does not infer as
+     a memory; ``make synth`` has not been rerun since.
    * To go on, the run was repeated with ``SYNTH_MEMORY_MAX_BITS=4608`` on the command line
      (not in the settings, so ``make synth`` keeps failing on the array). It passed the memory
      check and the fine passes and entered the flow's ABC mapping onto the ASAP7 cells after
      88 minutes, of which 60 were spent paused while the unit runs of "Lab-min units alone"
      ran (one flow run at a time on the shared machine); the first module that ABC mapped was
-     the buffer manager's. At the end of this work it was still in that ABC step: no per-unit
-     table and no timing report from it, and the Edge-switch still has no whole-design timing
-     report. The run time of the flattened synthesis and of this one cannot be compared
+     the buffer manager's. It was stopped in that ABC step (about 2 hours 10 minutes after its
+     start, the buffer manager's mapping not finished) to free the machine for the release's
+     test run: no per-unit table and no timing report from it, and the Edge-switch still has
+     no whole-design timing report. The run time of the flattened synthesis and of this one cannot be compared
      from these runs (machine load, pauses).
 
 Parser and aggregator placed, ``make synth-unit UNIT=<unit> UNIT_STEP=place``
@@ -644,8 +656,8 @@ What was not run, and misses
 ----------------------------
 
 * The whole-design timing step of ``make synth`` (Edge-switch): see the Edge-switch section.
-  On commit 0d29575 ``make synth`` stops at the flow's memory check on the dispatcher
-  editor's 4,608-bit register array (open defect, Edge-switch section).
+  On commit 0d29575 ``make synth`` stopped at the flow's memory check on the dispatcher
+  editor's 4,608-bit register array (corrected since, not rerun).
 * Placement of the Edge-switch units other than the parser; the aggregator was stopped in
   macro placement (its floorplan figure is above). Placement of EM, QM, BM, PED and SCH in
   this configuration is for the rewritten units, at the end of this release's work.

@@ -7,8 +7,9 @@ resolver (bridging, routing, flood, groups, mirror, copy-to-CPU), a shared cell 
 dynamic admission and multicast reference counts, the multicast replicator, per-port queues,
 a three-level egress scheduler (queue shapers, strict-priority and DWRR groups, port shaper),
 the packet editor with its realigning shifter and the dispatcher into the MAC clock domains,
-with 64-bit counters and their atomic snapshot, queue watermarks and latency histograms,
-indirect access to every table and interrupts through AXI4-Lite, and a C driver.
+with 64-bit counters and their atomic snapshot, queue watermarks and latency histograms, a
+capture buffer and a packet tracer, indirect access to every table and interrupts through
+AXI4-Lite, and a C driver.
 
 The specification is in `doc/` (reStructuredText, start at `doc/index.rst`).
 
@@ -52,6 +53,8 @@ performance targets are the Edge-switch's.
 make lint sw test elab   # the CI targets: lint, the C driver, all tests, Yosys checks
 make test TB=prs CFG=lab # one testbench in one configuration
 make formal              # SymbiYosys proofs of the arbiter, credit counter, FIFO, skid buffer
+make mutants             # the deliberate test bugs of dv/mutants/mutants.tsv (after make test)
+make test COV=1 BUILD=build-cov && make coverage BUILD=build-cov  # line and branch coverage
 make corpus              # regenerate the scapy corpus in tests/cases/
 make synth               # OpenROAD flow synthesis of the Edge-switch on ASAP7, per-unit table
 make synth-lab           # the same for Lab-min, with the per-unit cell limit of its layout
@@ -114,16 +117,24 @@ ped obs ctl` and the common cells) each unit against an independent model.
   and swap, TTL and hop-limit decrement with the incremental IPv4 checksum, next-hop rewrite
   half by table access, realigning shifter (-12 to +16 bytes), per-port read contexts,
   egress FIFOs, core-to-64 gearbox, crossing into tx_clk, tready, tuser abort, transmit
-  enable.
+  enable; every frame counted at the transmit side from a record crossing back from the port
+  clock (sent, or aborted: known bad or cut by a port-clock reset, counted as drops).
 - Observability: 64-bit counters per port and direction, per queue, per drop reason, per
   replicator and exact-match event, atomic snapshot read by table access while counting
   goes on, per-queue and buffer-wide watermarks (read and read-and-clear), eight-bin latency
-  histograms per queue with programmable edges.
+  histograms per queue with programmable edges; capture buffer (match and mask over parsed
+  fields and the decision, the first 128 bytes and the metadata of each matching frame,
+  one-shot or wrap, counter freeze through the snapshot, interrupt; 256 / 16 entries);
+  packet tracer (a traced inject frame leaves one record per stage from the aggregator to the
+  transmit side, with the stage's decision and where it was dropped; every multicast copy its
+  own; stop or wrap, lost records counted, interrupt when a trace completes).
 - Control: AXI4-Lite slave with SLVERR on unmapped addresses and on table-access timeout,
   register file, indirect read and write of the units' tables with a 16-bit tag, interrupt
-  status, mask and W1C with one level output, init sweep with an init-done bit; a C driver
-  (`sw/`, compiled with warnings as errors by `make sw`) exercised through DPI-C by the
-  top-level run `driver`, which also checks the register header against the RTL packages.
+  status, mask and W1C with per-unit views of every unit with events and one level output,
+  init sweep with an init-done bit; a C driver (`sw/`, compiled with warnings as errors by
+  `make sw`, with packet-tracer functions) exercised through DPI-C by the top-level run
+  `driver`, which reads a traced frame back and checks the register header against the RTL
+  packages.
 
 ## Measured results
 
@@ -139,58 +150,104 @@ targets are the requirements' figures.
 | parser and lookups one packet per cycle over at least 1,000 cycles | ingress FIFOs filled, then released | 3,200 consecutive cycles, 0 drops | `make test TB=top CFG=edge`, run `parser_burst` |
 | idle latency at most 40 cycles | last word at the parser input to first word into the egress FIFO, bridged and routed with edits (MAC rewrite, tag push, TTL and checksum) | bridged 64 B 36, 1,500 B 19; routed 64 B 36, 1,500 B 19 cycles (Lab-min 35, 19, 36, 20) | `make test TB=top`, run `idle_latency` |
 | 1-to-8 multicast of 256-byte frames at line rate, no ingress drop, every copy in order | port 0 at line rate, group of all eight ports | 2,000 frames: 0 ingress drops, 16,000 copies delivered in order, 0 lost | `make test TB=top CFG=edge`, run `mc_target` |
-| 7-to-1 incast of 1,500-byte frames: port 0 never idle while its queues hold data, no other port loses a frame | ports 1-7 to port 0 at line rate, port 0 to ports 1-7 | port 0 idle 0 cycles while its queues held data; 0 frames lost to ports 1-7 (120 frames per source) | `make test TB=top CFG=edge`, run `incast` |
-| DWRR shares within 2 % of the weights over 20,000 mixed-size frames | eight queues of one port, distinct weights, all backlogged | largest relative share error 0.17 % (17 basis points) | `make test TB=top CFG=edge`, run `dwrr` |
+| 7-to-1 incast of 1,500-byte frames: port 0 never idle while its queues hold data, no other port loses a frame | ports 1-7 to port 0 at line rate, port 0 to ports 1-7 | port 0 idle 0 cycles while its queues held data; 0 frames lost to ports 1-7 (120 frames per source); Lab-min (ports 1-3 at 3/5 of line rate, test plan): port 0 idle 0 cycles, 38 frames lost (known failure) | `make test TB=top`, run `incast` |
+| DWRR shares within 2 % of the weights over 20,000 mixed-size frames | eight queues of one port, distinct weights, all backlogged | largest relative share error 0.16 % (16 basis points); Lab-min, four queues: 0.01 % | `make test TB=top`, run `dwrr` |
 | the same in the scheduler alone | every port of the configuration, at least 20,107 frames per port | 1.70 % (Edge), 0.08 % (Lab-min) | `make test TB=sch`, run `dwrr` |
 | queue and port shapers within the scheduler chapter's 1 % tolerance | rates from 1 % to 50 % of 25G | at most 0.13 % | `make test TB=sch`, run `shaper` |
-| the same through the whole switch | | queue 0.05 %, port 0.01 % (Lab-min); the Edge-switch the same | `make test TB=top`, run `shaper` |
+| the same through the whole switch | | queue 0.01 %, port 0.01 % (Lab-min: queue 0.05 %, port 0.01 %) | `make test TB=top`, run `shaper` |
 | prefix lookup one per cycle at a fixed latency | every cycle, both families filled to the route mix | 9 cycles, 222,358 lookups checked | `make test TB=lpm CFG=edge`, run `capacity` |
 | learning without stealing lookup slots | learn rate idle / with a lookup every cycle | 2.00 / 20.00 cycles per learn (chapter: at most 32) | `make test TB=em`, run `learn` |
 | buffer wait bounds under a stream of reads | longest held cell write | 31 cycles (chapter's bound 96) | `make test TB=bmqm`, run `bound` |
+| dispatcher at line rate | every MAC port with 64-byte frames, dispatcher bench | 4,000 beats in 4,000 tx_clk cycles on every port (3,999 in 3,999 on some) | `make test TB=ped CFG=edge`, run `linerate` |
+| packet tracer and capture buffer against the model | traced frames of every kind; trigger conditions under random traffic | every record and every entry read back equal to the model's (Edge-switch capture: 1,232 entries) | `make test TB=top`, runs `trace`, `capture` |
+| deliberate test bugs caught | thirty one-line faults drawn once from the units' RTL | 25 caught by their tests; 5 survive, each equivalent by reasoning, 2 of them waived (the requirements' limit) | `make mutants` (after `make test`) |
+| line and branch coverage of the RTL at least 90 % | Lab-min subset: top-level runs, parser and control benches | lines 96.3 %, branches 92.2 % over the RTL; below 90 % in five units (verification chapter) | `make test COV=1` and `make coverage` on the subset |
 | parser at 625 MHz, ASAP7 slow corner | setup slack of the parser alone | +107.5 ps after placement | `make synth-unit UNIT=prs UNIT_STEP=place` |
 | Lab-min synthesis | whole design, slow corner, 625 MHz | 483,813 cells; worst slack +229.2 ps (units as they stood partway through this release's work; not rerun on the final RTL) | `make synth-lab`, `make synth-lab-sta` |
-| Lab-min parser layout | setup and hold at the slow and fast corners | +193.6 ps setup, +40.2 ps hold after global routing; detailed routing not finished | `make pnr PNR_UNITS=prs` |
+| Lab-min parser layout | setup and hold at the slow and fast corners | +193.6 ps setup, +40.2 ps hold after global routing; detailed routing stopped unfinished (second run: 4,950 violations at 60 % of its second pass) | `make pnr PNR_UNITS=prs` |
 
 ## Known issues
 
-Features of the specification not built in this release:
+Not met or not built in this release:
 
-- Capture buffer and packet tracer of the observability unit (no table, no trace records);
-  the driver's traced-frame read-back is therefore not there either.
-- A frame cut by a port-clock reset is counted as transmitted, and a frame aborted by a
-  source reset at ingress as a MAC error.
-- Coverage and mutant targets of the CI.
-- Layout: `make pnr` has taken the parser of Lab-min through global routing only (detailed
-  routing was stopped unfinished), so it has no router DRC or sign-off figure yet, and the
-  other units are not laid out; the control and observability units and the replicator have
-  no unit wrapper yet.
-  `make synth` (Edge-switch) has a per-unit table but its timing step has not been run. The
-  Edge-switch units other than the parser are not placed at 625 MHz in this release.
-- Lab-min is 483,813 cells after synthesis (`make synth-lab`, on the units as they stood
-  partway through this release's work); four units are above the
-  40,000 cells per unit that the unit-by-unit layout aims at: observability 131,933, editor
-  and dispatcher 103,541, exact match 59,495, aggregator 47,911 (small arrays and pipeline
-  registers in flops; the implementation chapter lists the contributors).
+- Lab-min, buffer manager (defect): the second to fourth word of a cell must be written to
+  the cell's bank and a cell read of that bank goes first, so under egress load the writer
+  takes fewer than one word per cycle, below the architecture's one cell write and one cell
+  read per cycle; the ingress then overflows (run `incast` of Lab-min). The buffer manager
+  chapter gives the planned fix. The Edge-switch, where a cell is one core word, is not
+  affected.
+- Buffer manager: more live multicast frames than the release reserve (Edge-switch 1,024,
+  Lab-min 64) make the join wait, so a port that holds many copies holds up the input of
+  every port (run `route_change` of the Edge-switch: copies queued for the CPU port).
+- Layout: the second run of `make pnr PNR_UNITS=prs` (Lab-min parser) passed global routing
+  and pin access and was stopped in detailed routing (9,566 violations after its first pass,
+  4,950 at 60 percent of the second), so the parser has no router DRC or sign-off figure; its
+  best figures are those of global routing (setup +193.6 ps, hold +40.2 ps). The other units
+  are not laid out. `make synth` of the Edge-switch has not reached its timing step (stopped
+  in the ABC mapping of the buffer manager); the Edge-switch units other than the parser are
+  not placed at 625 MHz.
+- Lab-min sizes after synthesis (`make synth-unit UNIT=<u> UNIT_STEP=synth ITA_CFG=lab`)
+  against the 40,000 cells per unit that the unit-by-unit layout aims at: observability
+  117,180 before the capture buffer and the tracer were added (with them: not measured),
+  editor and dispatcher 74,956, exact match 59,495, aggregator 41,354 (39,914 before its trace
+  tap); the implementation chapter lists the contributors. The capture buffer, the tracer and
+  the dispatcher's transmit trace table are not synthesized or timed.
+- Coverage: `make coverage` measures the RTL's line and branch coverage but is not in CI: a
+  bench built with line coverage takes about 30 minutes to compile (Lab-min top level), and on
+  the subset measured (Lab-min top-level runs and the parser and control benches) the
+  branches of the prefix engine, observability unit, parser, queue manager and resolver and
+  the lines of the queue manager are below the requirements' 90 % (verification chapter); a
+  run that ends on an error writes no data, so the target cannot pass while a known failure
+  is selected.
+- Mutants: `make mutants` (thirty deliberate test bugs, dv/mutants/mutants.tsv) is not in CI
+  because it does not pass: 25 of the 30 faults are caught; 5 survive, each equivalent by
+  reasoning (m01: a second bound of the resolver's table index that only the cycles before
+  reset can reach; m13: a parser input condition that the core-bus rule makes redundant; m03
+  and m28: reset values of the counter banks and the snapshot copy that the init sweep after
+  every reset overwrites; m18: the next-cell valid of a read context, always 0 at a frame's
+  final read); two are waived, the requirements' limit, and the other three are neither
+  proved equivalent by eqy nor caught by a new test.
+- A frame aborted at ingress by a reset of its port's receive clock is counted as a MAC error.
 
 Failing runs kept in the suite (`dv/known_failures.txt`, a line and a reason each):
 
-- `top/lab/mc_random`: a copy to the CPU port leaves with trap reason 0 where `TRAP_COPY`
-  is due, then copies on the CPU port come out of order; the unit at fault is not located.
-- `top/edge/route_change`: 20 frames whose lookups were never seen at the end of a strict
-  run (an ingress overflow or a monitor miss; not decided).
-- `ped/*/smoke, random, ratio, txdis, trap, reset, reset_min` (both configurations): a frame
-  whose cell count disagrees with its length leaves unedited, which the editor chapter does
-  not state; in `smoke` also the next frame is read before the bubble slots of the previous
-  one. `ped/edge/linerate`: each MAC is busy in about 43 % of the window with 64-byte frames
-  in the dispatcher bench, also without edits (the top-level line-rate runs pass).
-- `bmqm/edge/mcast`: the bench does not reach its descriptor-to-enqueue coverage goal (a
-  bench defect; every copy check passes).
+- `top/lab/incast`: 38 of port 0's frames to ports 1-3 lost to ingress overflow: the Lab-min
+  cell write defect above.
+- `top/edge/route_change`: ingress overflow from about core cycle 142,000: the release
+  reserve above (no result credit is lost: parser, resolver and buffer-manager counts agree
+  in every cycle).
+- `ped/lab/reset`: a trap-stream frame taken just as its clock's reset began has no transmit
+  event and is counted as a port-reset abort (26 abort events for 25 frames lost); the
+  editor chapter lists this limit of the record crossing.
 
 Limitations and weaknesses:
 
-- CI takes longer than its ten-minute aim: `.ci/run` took 22 minutes on an 8-core machine,
-  most of it the Edge-switch performance runs (the DWRR run over 20,000 frames alone takes
-  more than ten minutes).
+- The top-level scoreboard cannot see the queue of a frame on a MAC port: where one frame has
+  two copies with the same bytes for one port in different queues (a mirror copy and an
+  unedited forwarded or list copy), it infers which copy left by the order lists (fewest
+  copies ahead, then a swap when a later frame shows the other), so in runs that lose
+  copies a wrong inference can report a false error or let an order fault between those two
+  copies pass. On the CPU port it uses the queue of each dequeue (exact); a CPU-port frame
+  cut by a reset of its domain after its dequeue leaves a stale note that can misdirect a
+  later copy of the same frame.
+- CI takes longer than its ten-minute aim: `.ci/run` took 52 minutes on the 8-core machine
+  while other builds ran beside it; the Edge-switch runs `capture` (about 18 minutes) and
+  `dwrr` (about 14 minutes) are the longest, and the top-level builds take several minutes
+  each.
+- Packet tracer: a record that finds its stage FIFO full is lost and counted in LOST_BUSY
+  (no bound rules it out for every traffic: a traced frame may have many copies); the
+  prefix-engine record holds no key; the transmit trace table is sized for the shortest
+  frames and its bound is asserted in simulation, not counted in the device.
+- Capture buffer: on Lab-min a matching frame can find no spare record slot when many
+  matching frames wait for their join (counted in NOREC_SLOT); the drop-reason trigger sees
+  only the drops decided at the buffer manager's join (admission drops match DROP_NONE).
+- Frames lost to a port-clock reset are counted with 0 bytes, and a frame the MAC finished
+  less than about five core cycles before such a reset is counted as aborted.
+- The counter banks read the snapshot RAM one stage later than before this release; a
+  planted fault that moves the read back passed both snapshot runs of the observability
+  bench, so that change rests on reasoning.
+- The resolver chapter does not say which traffic class a directed inject frame carries (the
+  RTL gives the inject queue; the model does not compare it).
 - Every reset input must be held low for at least two cycles of the slowest clock
   (`ctrl_clk`, 10 ns); a shorter pulse can leave a crossing FIFO with stale pointers.
 - The next-hop rewrite half is written in two halves by two accesses: a frame may see one
@@ -206,10 +263,5 @@ Limitations and weaknesses:
   drop events on their shared event path (bounded, not lost).
 - Learning: hit bits are set only by source lookups with learning enabled; learn events are
   not filtered before the learn queue; age-outs are not queued for the CPU in notify mode.
-- Interrupt bits of the exact-match engine, prefix engine and replicator have no per-unit view
-  in the control unit.
-- The counter snapshot, watermarks and histograms are exercised by the top-level runs
-  `driver` and `counters` (snapshot against the model; watermark and histogram values only
-  within bounds); the counter engine's unit bench does not cover them yet.
-- The unit benches of the editor, buffer manager and replicator checked planted faults only
-  once, outside the suite; no mutant table of the CI exists yet.
+- The table-access front end (capture of an owned request, wait counter, claim, response) is
+  written again in every unit instead of one common cell.
