@@ -322,7 +322,7 @@ Pipeline and latency
 --------------------
 
 All figures are core cycles, fixed by construction. No make target measures them yet; the
-designer's debug bench printed the two enqueue figures (see `Verification status`_).
+debug bench of the RTL work printed the two enqueue figures (see `Verification status`_).
 
 .. list-table::
    :header-rows: 1
@@ -676,7 +676,7 @@ Verification status
 -------------------
 
 Multicast references, the enqueue stage with admission, the wait bounds (this revision), run
-by the designer:
+while the RTL was written:
 
 * Lint: ``verilator --lint-only -Wall`` on ``ita_esw_lab`` and ``ita_esw_edge`` and on
   ``ita_bm``, ``ita_qm``, ``ita_mcr`` alone; ``slang`` on both tops; Verible's format check of
@@ -685,7 +685,7 @@ by the designer:
   ``reset_traffic``, ``buffer_exhaust``, ``idle_latency``, ``table_writes``, ``interrupts``,
   ``reset_domains``) passed; ``random_unicast`` floods unknown unicast and mirrors, so it runs
   the replicator, the reference counts and the release through the walker. With the run list
-  other engineers registered later (16 runs): ``driver``, ``routed``, ``edits``,
+  registered later (16 runs): ``driver``, ``routed``, ``edits``,
   ``learning``, ``counters``, ``shaper`` passed as well; ``route_change`` failed one check of
   the bench (its untimed drops, 978 ``DROP_ING_OVERFLOW`` and 4,169 ``DROP_BUF_EXHAUSTED``,
   against 4,169 frames it counted lost), with all 256 cells free at quiescence;
@@ -732,12 +732,12 @@ The read hold (earlier revision):
   or length.
 * ``make elab`` (Yosys structural check of the whole design): clean on both
   configurations.
-* Not run: coverage measurement; formal proofs of the hold; the designer's debug bench of
+* Not run: coverage measurement; formal proofs of the hold; the debug bench of
   the earlier revisions (below).
 
 Earlier revisions (before the read hold; not repeated since):
 
-Run by the designer, with a debug bench outside the project (BM and QM together; a core-bus
+Run with a debug bench outside the project (BM and QM together; a core-bus
 packer model, a resolver model with descriptor credits, a scheduler model and an editor model
 that checks every byte it reads; random initial state, assertions on):
 

@@ -568,7 +568,7 @@ Run on this RTL:
   eight ports, tvalid held high) and ``line_rate_25g`` deliver every frame, zero drops;
   ``parser_burst`` (FIFOs filled, then released) offers a new packet to the parser in every
   one of 3,200 consecutive cycles. ``make test TB=top CFG="lab edge"``: all 8 runs pass.
-* A designer's debug simulation that is not part of the repository exercised, in both
+* A debug simulation that is not part of the repository exercised, in both
   configurations, 64-byte and mixed frames (60 bytes to the largest frame) at tvalid held
   high, FIFOs filled while the core bus was held not ready and then released (one source and
   several), random core-bus back-pressure, MAC errors, runts, truncation, overflow, inject

@@ -416,7 +416,7 @@ Checks run
 * Verilator ``--lint-only -Wall`` and slang on ``ita_lpm`` in both configurations (Lab-min
   through a wrapper instance) and in the whole design: clean for the engine's files.
 * Verible format check on every file of ``rtl/lpm/``.
-* The designer's smoke bench (not part of the repository, not a substitute for the unit
+* A smoke bench (not part of the repository, not a substitute for the unit
   testbench): a route programmer following the construction rules above builds a trie of 15
   prefixes (IPv4 /0, /8, /12, /16, /22 to /25, /32; IPv6 /32, /48, /56, /64; two MPLS labels),
   writes it through table access and checks results against a linear longest-match search of

@@ -327,7 +327,7 @@ Known limitations
 Verification status
 -------------------
 
-Run by the designer in this revision:
+Run in this revision:
 
 * Lint (Verilator ``-Wall`` on both tops and on ``ita_mcr`` alone, slang on both tops) and
   Verible's format check of this unit's files: clean.

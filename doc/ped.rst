@@ -1138,7 +1138,7 @@ With the editor (previous revision):
 
 * Lint of the whole design, both tops: ``verilator --lint-only -Wall`` and ``slang``: no
   finding in this unit's files; ``verible-verilog-format --verify`` on them: clean.
-* A private smoke bench of the designer (not in the repository, not a make target): the
+* A private smoke bench (not in the repository, not a make target): the
   editor module alone against an independent implementation of this chapter's rules in a
   short script, random frames of 60 bytes to 600 (Lab-min) and 1,200 (Edge-switch) with 0 to
   2 tags, 0 to 2 labels, IPv4, IPv6 or neither, random VLAN, routing and next-hop settings
@@ -1211,7 +1211,7 @@ Earlier revisions (before the read hold; not repeated since, except as stated ab
   every run of that target fails on a parser assertion that fires at the first clock edge,
   before reset (reported to the parser's owner); the line-rate figure is therefore not a
   passing make target yet.
-* A development bench of the designer, not part of the repository and not a make target
+* A development bench, not part of the repository and not a make target
   (the real queue manager and scheduler with this unit, a behavioural buffer manager with a
   3-cycle read, AXI4-Stream monitors that check every byte, the order per queue, ``tkeep``,
   ``tuser``, the trap header, cell frees, ``o_evt_tx`` and ``o_evt_drop`` counts and bytes,

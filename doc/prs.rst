@@ -618,7 +618,7 @@ Known limitations and open points
 Verification status
 -------------------
 
-Run by the designer, on the RTL as it stands:
+Run on the RTL as it stands:
 
 * Lint: ``verilator --lint-only -Wall`` and ``slang`` of both tops (``ita_esw_edge``,
   ``ita_esw_lab``) clean; ``verible-verilog-format --verify`` clean on every file of
@@ -626,7 +626,7 @@ Run by the designer, on the RTL as it stands:
 * ``make test TB=prs CFG=edge`` and ``CFG=lab``: 14 of 14 runs pass (corpus, random, collide,
   backpressure, reset, latency, rate); the front-end test plan lists the runs added since
   (``coll_stage``), which CI runs; the parser testbench and its corpus are written from
-  this specification by the front-end verification work, not by the designer.
+  this specification by the front-end verification work, independently of the RTL.
 
-Not run by the designer: the Yosys structural check (``make elab``), coverage, formal, mutants,
+Not run while the RTL was written: the Yosys structural check (``make elab``), coverage, formal, mutants,
 synthesis and placement of the present RTL, and the top-level tests.

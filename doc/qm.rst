@@ -276,7 +276,7 @@ This revision (occupancy outputs, dequeue hold, multicast copies enqueued): lint
 manager's chapter, in which the queue manager takes every enqueue. The dequeue hold is not
 taken by the scheduler yet and no run exercises it. The earlier revisions:
 
-Run by the designer with the buffer manager's debug bench (see the buffer manager's chapter):
+Run with the buffer manager's debug bench (see the buffer manager's chapter):
 lint clean (Verilator ``-Wall``, slang) and the Yosys structural check clean on ``ita_qm`` in
 both configurations; random traffic on both configurations with a scheduler model that
 dequeues in bursts, from one or two queues only in some runs, and also dequeues a queue in the

@@ -512,7 +512,7 @@ Checks run
 * Yosys (``make elab``) on both shipped configurations with the resolver and the prefix engine
   in the top: no latch, no loop, no undriven or multiply driven net.
 * Verible format check on every file of ``rtl/rsv/``.
-* The designer's smoke bench (not part of the repository): ``ita_rsv`` with ``ita_lpm`` and a
+* A smoke bench (not part of the repository): ``ita_rsv`` with ``ita_lpm`` and a
   stand-in for the exact-match engine, Lab-min, tables written through table access, 16
   directed parse results back to back: routed IPv4 forward (push of the egress VID), next-hop
   trap and drop, TTL 1 (trap), no route (drop), fragment and IPv4 options (trap), next hop with

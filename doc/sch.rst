@@ -611,13 +611,13 @@ Verification
 ------------
 
 The scheduler's own testbench and the top-level DWRR, incast and shaper tests are written from
-this chapter against an independent model, not by the unit's designer; their make targets print
-their figures. What the designer ran is listed in `What was run`_.
+this chapter against an independent model, independently of the unit's RTL; their make targets print
+their figures. What was run is listed in `What was run`_.
 
 What was run
 ------------
 
-By the designer, on this release's RTL:
+On this release's RTL:
 
 * Lint of the whole design, both tops: ``verilator --lint-only -Wall`` and ``slang``: no
   finding in this unit's files; ``verible-verilog-format --verify``: clean. ``make elab``
@@ -642,7 +642,7 @@ By the designer, on this release's RTL:
   points) and fails on the same prefix-match assertion; on a loaded machine it needed more
   than the run script's default wall-clock limit of 900 s (646 s of simulation on a rerun with
   ``ITA_TEST_TIMEOUT=3600``).
-* A development bench of the designer, not part of the repository and not a make target:
+* A development bench, not part of the repository and not a make target:
   this unit alone with a behavioural queue manager (occupancy counted as the queue manager
   chapter states, responses ``QM_DEQ_LAT`` cycles after each request) and dispatcher (two
   descriptor slots per port, 25 Gb/s frame times), both configurations: strict priority by
@@ -653,7 +653,7 @@ By the designer, on this release's RTL:
   chapter (the second frame waits for the tokens, then leaves), table errors, and a random run
   of configuration writes, pause and traffic under every assertion of the unit, ending empty.
   A copy of the unit with a busy window of one cycle fails ``a_charge_in_busy`` at once.
-* Not run by the designer: formal proofs of this unit (the common arbiter and credit counter
+* Not run while the RTL was written: formal proofs of this unit (the common arbiter and credit counter
   have their own), coverage, timing of this unit (``make synth-unit UNIT=sch``; its wrapper
   needs the new dequeue-response input).
 
@@ -676,5 +676,5 @@ Known limitations
   that arrive while a decision is pending can be lost at the cap and the measured rate falls
   below the programmed one by up to that share.
 * Size: the unit's state is in flops (20 queue shapers, 20 deficits and 5 port shapers on
-  Lab-min, each with one adder); a generic Yosys synthesis of the Lab-min unit by the designer
+  Lab-min, each with one adder); a generic Yosys synthesis of the Lab-min unit
   (not a make target) counted about 23,000 cells, about 2,500 of them flip-flops.
