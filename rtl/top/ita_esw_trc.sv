@@ -33,14 +33,6 @@ module ita_esw_trc
   trc_tap_t trc_rsv_nxt;
   trc_tap_t trc_enq_nxt;
   trc_tap_t trc_deq_nxt;
-  trc_tap_t trc_prs_r;
-  trc_tap_t trc_rsv_r;
-  trc_tap_t trc_enq_r;
-  trc_tap_t trc_deq_r;
-  logic     trc_prs_vld_r;
-  logic     trc_rsv_vld_r;
-  logic     trc_enq_vld_r;
-  logic     trc_deq_vld_r;
 
   always_comb begin : p_trc_prs
     trc_prs_t rec;
@@ -109,55 +101,41 @@ module ita_esw_trc
     trc_deq_nxt.data = TRC_DATA_W'(rec);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trc_prs_vld_r <= 1'b0;
-      trc_rsv_vld_r <= 1'b0;
-      trc_enq_vld_r <= 1'b0;
-      trc_deq_vld_r <= 1'b0;
-    end else begin
-      trc_prs_vld_r <= trc_prs_nxt.vld;
-      trc_rsv_vld_r <= trc_rsv_nxt.vld;
-      trc_enq_vld_r <= trc_enq_nxt.vld;
-      trc_deq_vld_r <= trc_deq_nxt.vld;
+  // Each tap registered once: its valid bit with reset (control), its record with an enable.
+  localparam int unsigned NT = 4;  // taps of this module: PRS, RSV, ENQ, DEQ
+  trc_tap_t tap_nxt[NT];
+  trc_tap_t tap_out[NT];
+
+  assign tap_nxt[0] = trc_prs_nxt;
+  assign tap_nxt[1] = trc_rsv_nxt;
+  assign tap_nxt[2] = trc_enq_nxt;
+  assign tap_nxt[3] = trc_deq_nxt;
+
+  for (genvar t = 0; t < NT; t++) begin : g_tap
+    logic     vld_r;
+    trc_tap_t rec_r;
+    logic     unused_rec_vld;  // the record's own vld bit: vld_r carries it, with reset
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        vld_r <= 1'b0;
+      end else begin
+        vld_r <= tap_nxt[t].vld;
+      end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (tap_nxt[t].vld) rec_r <= tap_nxt[t];
+    end
+
+    assign unused_rec_vld = rec_r.vld;
+    assign tap_out[t] = '{vld: vld_r, id: rec_r.id, last: rec_r.last, data: rec_r.data};
   end
 
-  always_ff @(posedge i_clk) begin
-    if (trc_prs_nxt.vld) trc_prs_r <= trc_prs_nxt;
-    if (trc_rsv_nxt.vld) trc_rsv_r <= trc_rsv_nxt;
-    if (trc_enq_nxt.vld) trc_enq_r <= trc_enq_nxt;
-    if (trc_deq_nxt.vld) trc_deq_r <= trc_deq_nxt;
-  end
-
-  // The registered records' vld bits are carried apart (the _vld_r registers, with reset).
-  logic unused_trc_vld;
-  assign unused_trc_vld = ^{trc_prs_r.vld, trc_rsv_r.vld, trc_enq_r.vld, trc_deq_r.vld};
-
-  assign o_trc_prs = '{
-          vld: trc_prs_vld_r,
-          id: trc_prs_r.id,
-          last: trc_prs_r.last,
-          data: trc_prs_r.data
-      };
-  assign o_trc_rsv = '{
-          vld: trc_rsv_vld_r,
-          id: trc_rsv_r.id,
-          last: trc_rsv_r.last,
-          data: trc_rsv_r.data
-      };
-  assign o_trc_enq = '{
-          vld: trc_enq_vld_r,
-          id: trc_enq_r.id,
-          last: trc_enq_r.last,
-          data: trc_enq_r.data
-      };
-  assign o_trc_deq = '{
-          vld: trc_deq_vld_r,
-          id: trc_deq_r.id,
-          last: trc_deq_r.last,
-          data: trc_deq_r.data
-      };
+  assign o_trc_prs = tap_out[0];
+  assign o_trc_rsv = tap_out[1];
+  assign o_trc_enq = tap_out[2];
+  assign o_trc_deq = tap_out[3];
 
   // The parse result's and the descriptor's fields that no record holds.
   logic unused_fields;
