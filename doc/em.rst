@@ -25,7 +25,11 @@ Function
 
 * Key ``em_key_t`` = {VID, MAC}, 60 bits. Entry ``em_entry_t`` = valid, static, mirror,
   copy-to-CPU, key, destination (``em_dest_t``: kind port, group, discard or trap, and an
-  index), 76 bits.
+  index), 76 bits. The tables and the CAM store an entry in ``stored_entry_w(CFG)`` bits
+  (``ita_em_pkg``): of ``dest.index`` only the ``dest_idx_w(CFG)`` low bits that a port id
+  up to the CPU port or a group index below ``CFG.NGROUPS`` needs (Edge-switch 10, so the
+  whole 76 bits; Lab-min 3, 69 bits). Every destination the resolver can act on fits; the
+  index bits above are not stored and read 0 (on a lookup result and a table-access read).
 * Hash table 0 and hash table 1: ``CFG.MAC_BUCKETS`` buckets of 4 ways each. Overflow CAM:
   ``CFG.MAC_CAM`` slots in flops, compared in parallel.
 * Each lookup searches bucket ``h0(key)`` of table 0, bucket ``h1(key)`` of table 1 and every
@@ -413,6 +417,11 @@ the new entry. How:
   substitutes the entry for the way it wrote if its bucket equals the lookup's bucket.
 * A write executed in cycle *t+2* is substituted at stage C directly from the write port,
   after the registered one (the later write wins).
+* A substitution replaces what the compare uses, not the stored word: the written entry's key
+  is compared with the lookup's key once per write and lookup, and that match and the
+  written entry's valid, static, mirror, copy-to-CPU and destination fields take the place
+  of the way's own (the CAM likewise compares the written key once and gives that match to
+  the slot written). The result is the same as substituting the whole entry.
 * The CAM compares at stage C against the slots with the cycle's write applied, and stage S
   reads the destination from the slots as they stand after that write: the same state.
 * Writes from cycle *t+3* on are not seen: the lookup's result is fixed at stage C.
@@ -484,9 +493,12 @@ RAMs
      - ports and access rate
    * - way RAM (one way of a bucket)
      - 2 tables x 2 copies x 4 ways = 16, ``ita_ram_1r1w``
-     - 76 x 2,048 / 76 x 8
+     - 76 x 2,048 / 69 x 8 (``stored_entry_w``)
      - read: one per lookup (copy 0 also table-access reads and maintenance slots in free
-       slots); write: both copies of a table together, at most one entry per cycle
+       slots); a way RAM of at most 4,096 bits (Lab-min), built from flops, is read in every
+       cycle instead, as a read enable there would cost a multiplexer per read-register bit
+       and its data are used only after a lookup, slot or table-access read; write: both
+       copies of a table together, at most one entry per cycle
    * - hit-bit RAM (``HWW`` hit bits of whole buckets per word, bit = entry index ``{bucket,
        way}`` modulo ``HWW``)
      - 2 (one per table), ``ita_ram_1r1w``
@@ -497,7 +509,7 @@ RAMs
        write at stage S)
    * - CAM slots and CAM hit bits
      - flops
-     - 32 x 76 + 32 / 4 x 76 + 4
+     - 32 x 76 + 32 / 4 x 69 + 4
      - compared every cycle, written at most once per cycle
    * - learn queue
      - flops, ``ita_sync_fifo``
@@ -523,7 +535,8 @@ LSB first:
    * - bits
      - field
    * - 9:0
-     - ``dest.index`` (port id or group index)
+     - ``dest.index`` (port id or group index); only its ``dest_idx_w(CFG)`` low bits are
+       stored (Lab-min: bits 2:0), the bits above are ignored on a write and read 0
    * - 11:10
      - ``dest.kind`` (0 port, 1 group, 2 discard, 3 trap)
    * - 59:12
@@ -599,9 +612,11 @@ never a lookup's hit-bit set and a slot's hit-bit write in one cycle; no access 
 init. In ``ita_em_access``: at most one entry write per cycle; no table-access entry write
 while a slot is at stage S or writing; a slot's entry write only in that window; a bucket read
 only in a free slot. In ``ita_em_table``: table-access reads of copy 0 only in a free slot,
-with matching bucket and hit-bit addresses; aging-visit reads only inside a pipeline slot. In
+with matching bucket and hit-bit addresses; aging-visit reads only inside a pipeline slot; a
+valid port or group entry written with its whole index (no stored bit lost). In
 ``ita_em_cam``: the lowest-slot select is one-hot; a hit-bit set only with a source match; a
-lookup set and a slot's hit-bit write never together; slot indices in range. In
+lookup set and a slot's hit-bit write never together; slot indices in range; a valid port or
+group entry written with its whole index. In
 ``ita_em_learn``: no pop of an empty queue; no learn event while learning is off (a push to a
 full queue is refused by ``ita_sync_fifo`` and counted as a drop). In ``ita_em_mnt``: a slot
 only without a lookup and never in two consecutive cycles; never a learn and an aging grant
@@ -629,7 +644,12 @@ What was run on the learning and aging RTL of this release, and what was not:
   "Learning").
 * The top-level run ``learning`` (``make test TB=top``) checks learning, moves and aging
   through the whole switch against the reference model (test plan, top level).
-* Not run: synthesis and timing of the new logic.
+* Lab-min synthesis of the engine alone (``make synth-unit UNIT=em UNIT_STEP=synth
+  ITA_CFG=lab``), after the stored index was narrowed, forwarding was applied to compare
+  results and attributes instead of whole entries (tables and CAM) and the flop way RAMs were
+  read every cycle: the figures are in the implementation chapter. The unit bench (20 runs)
+  passes after these changes. Not run: timing of the engine after these changes, and the
+  Edge-switch synthesis of it (the changes leave Edge-switch's entry width unchanged).
 
 Known limitations
 -----------------

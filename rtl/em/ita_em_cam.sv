@@ -62,20 +62,29 @@ module ita_em_cam
   // -----------------------------------------------------------------------------------------
   // Slots: valid bits are control state (reset); key and destination are datapath
   // -----------------------------------------------------------------------------------------
-  logic      [N-1:0] valid_r;
-  logic      [N-1:0] valid_nxt;
-  em_entry_t         ent_r     [N];
-  em_entry_t         ent_nxt   [N];
-  logic      [N-1:0] hit_r;
-  logic      [N-1:0] hit_nxt;
+  // A slot stores SEW bits of its entry (ita_em_pkg::stored_entry_w: the index bits that no
+  // destination the resolver can act on uses are left out and read back as zero).
+  localparam int unsigned SEW = stored_entry_w(CFG);
+
+  logic      [  N-1:0] valid_r;
+  logic      [  N-1:0] valid_nxt;
+  logic      [SEW-1:0] word_r    [N];
+  em_entry_t           slot_ent  [N];
+  logic      [  N-1:0] hit_r;
+  logic      [  N-1:0] hit_nxt;
+
+  // wr_sel: this cycle's write goes to the slot; wr_stored: the written entry as a slot
+  // stores it (for an assertion).
+  logic      [  N-1:0] wr_sel;
+  em_entry_t           wr_stored;
+
+  assign wr_stored = entry_unpack(CFG, entry_pack(CFG, i_wr_entry));
 
   always_comb begin
     valid_nxt = valid_r;
     for (int i = 0; i < N; i++) begin
-      ent_nxt[i] = ent_r[i];
-      ent_nxt[i].valid = valid_r[i];
-      if (i_wr_vld && i_wr_slot == SW'(i)) begin
-        ent_nxt[i]   = i_wr_entry;
+      wr_sel[i] = i_wr_vld && i_wr_slot == SW'(i);
+      if (wr_sel[i]) begin
         valid_nxt[i] = i_wr_entry.valid;
       end
     end
@@ -92,9 +101,10 @@ module ita_em_cam
   for (genvar i = 0; i < N; i++) begin : g_slot
     always_ff @(posedge i_clk) begin
       if (i_wr_vld && i_wr_slot == SW'(i)) begin
-        ent_r[i] <= i_wr_entry;
+        word_r[i] <= SEW'(entry_pack(CFG, i_wr_entry));
       end
     end
+    assign slot_ent[i] = entry_unpack(CFG, EM_ENTRY_W'(word_r[i]));
   end
 
   // -----------------------------------------------------------------------------------------
@@ -107,10 +117,15 @@ module ita_em_cam
   assign key_c[0] = i_dkey_c;
   assign key_c[1] = i_skey_c;
 
+  // The written entry's key is compared once per lookup; the slot it goes to takes that
+  // match instead of its own (the same state as applying the write first).
+  logic wr_match[NLKP];
+
   always_comb begin
     for (int l = 0; l < NLKP; l++) begin
+      wr_match[l] = i_wr_entry.valid && (i_wr_entry.key == key_c[l]);
       for (int i = 0; i < N; i++) begin
-        match_nxt[l][i] = valid_nxt[i] && (ent_nxt[i].key == key_c[l]);
+        match_nxt[l][i] = wr_sel[i] ? wr_match[l] : (valid_r[i] && (slot_ent[i].key == key_c[l]));
       end
     end
   end
@@ -162,10 +177,10 @@ module ita_em_cam
         seen = seen || match_r[l][i];
         if (first[l][i]) begin
           slot[l] = slot[l] | SW'(i);
-          res[l].dest = res[l].dest | ent_r[i].dest;
-          res[l].is_static = res[l].is_static | ent_r[i].is_static;
-          res[l].mirror = res[l].mirror | ent_r[i].mirror;
-          res[l].copy_cpu = res[l].copy_cpu | ent_r[i].copy_cpu;
+          res[l].dest = res[l].dest | slot_ent[i].dest;
+          res[l].is_static = res[l].is_static | slot_ent[i].is_static;
+          res[l].mirror = res[l].mirror | slot_ent[i].mirror;
+          res[l].copy_cpu = res[l].copy_cpu | slot_ent[i].copy_cpu;
         end
       end
     end
@@ -198,7 +213,7 @@ module ita_em_cam
   end
 
   always_comb begin
-    o_rd_entry       = ent_r[i_rd_slot];
+    o_rd_entry       = slot_ent[i_rd_slot];
     o_rd_entry.valid = valid_r[i_rd_slot];
     o_rd_hit         = hit_r[i_rd_slot];
   end
@@ -208,7 +223,7 @@ module ita_em_cam
   // sets a hit bit then).
   always_comb begin
     o_age_s.valid     = valid_r[i_age_slot];
-    o_age_s.is_static = ent_r[i_age_slot].is_static;
+    o_age_s.is_static = slot_ent[i_age_slot].is_static;
     o_age_s.hit       = hit_r[i_age_slot];
   end
 
@@ -231,5 +246,15 @@ module ita_em_cam
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (!i_wr_vld || 32'(i_wr_slot) < N) && (!i_hit_mwe || 32'(i_hit_mslot) < N))
   else $error("ita_em_cam: slot index out of range");
+
+  // A valid port or group entry is stored with its whole index (every destination the
+  // resolver can act on fits the stored bits); only discard, trap and invalid entries can
+  // carry index bits that are not stored.
+  a_wr_index_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_wr_vld && i_wr_entry.valid &&
+                   (i_wr_entry.dest.kind == EMD_PORT || i_wr_entry.dest.kind == EMD_GROUP) |->
+                   (wr_stored == i_wr_entry))
+  else $error("ita_em_cam: a port or group entry written with index bits that are not stored");
 
 endmodule : ita_em_cam

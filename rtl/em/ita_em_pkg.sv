@@ -101,7 +101,37 @@ package ita_em_pkg;
     return (mac_entries(c) >= 1024) ? 32 : 8;
   endfunction
 
+  // Stored width of dest.index: a port id up to the CPU port or a group index below the group
+  // count, the wider of the two (Edge-switch 10 bits, Lab-min 3). A destination the resolver
+  // can act on always fits (dest_ok); the index bits above are not stored (they read 0).
+  function automatic int unsigned dest_idx_w(cfg_t c);
+    return idx_w((all_ports(c) > c.NGROUPS) ? all_ports(c) : c.NGROUPS);
+  endfunction
+
+  // Bits of an entry as a way RAM word, a CAM slot or a write register stores it.
+  function automatic int unsigned stored_entry_w(cfg_t c);
+    return EM_ENTRY_W - GROUP_W + dest_idx_w(c);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // An entry as stored, in the low stored_entry_w(c) bits (the bits above are zero): the
+  // fields of em_entry_t above dest.index moved down onto the index's stored bits.
+  function automatic logic [EM_ENTRY_W-1:0] entry_pack(cfg_t c, em_entry_t e);
+    logic [EM_ENTRY_W-1:0] v;
+    logic [EM_ENTRY_W-1:0] m;
+    v = e;
+    m = EM_ENTRY_W'((1 << dest_idx_w(c)) - 1);
+    return ((v >> GROUP_W) << dest_idx_w(c)) | (v & m);
+  endfunction
+
+  // The entry of a stored word (bits above stored_entry_w(c) zero): index bits above
+  // dest_idx_w(c) read 0.
+  function automatic em_entry_t entry_unpack(cfg_t c, logic [EM_ENTRY_W-1:0] v);
+    logic [EM_ENTRY_W-1:0] m;
+    m = EM_ENTRY_W'((1 << dest_idx_w(c)) - 1);
+    return em_entry_t'(((v >> dest_idx_w(c)) << GROUP_W) | (v & m));
+  endfunction
 
   // CRC-16 remainder of the 60-bit key, key bit 59 first.
   function automatic logic [15:0] crc16(logic [15:0] poly, logic [EM_KEY_W-1:0] key);

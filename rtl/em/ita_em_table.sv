@@ -6,13 +6,15 @@
 // four ways and returns one registered per-lookup result, and for lane 0 the first invalid
 // way and, for an aging visit, the visited entry's state with its forwarded hit bit. Holds the
 // hit bits of its entries packed into words (bit writes by read-modify-write of the word that
-// each slot reads at stage R); serves table-access reads on copy 0 in idle slots.
+// each slot reads at stage R); serves table-access reads on copy 0 in idle slots. An entry is
+// stored in stored_entry_w(CFG) bits (index bits no resolvable destination uses left out).
 // Latency: key at stage H (cycle t) -> hash register -> RAM read at stage R (t+1) -> compare
 // at stage C (t+2) -> o_dres/o_sres, o_free, o_age valid at stage S (t+3).
 // Hazards: a RAM read returns the old word when the same cycle writes it, and the compare at
 // stage C sees the RAM as of stage R, so the write executed in stage R's cycle (registered
-// here) and the write executed in stage C's cycle are substituted way by way, the later one
-// last; hit bits of an aging visit likewise. Writes from stage S on are not seen.
+// here) and the write executed in stage C's cycle are substituted way by way (their match and
+// attributes), the later one last; hit bits of an aging visit likewise. Writes from stage S
+// on are not seen.
 // Handshakes: none; the engine's stage valids (i_h_vld, i_r_vld, i_c_vld: lookup or
 // maintenance slot) drive it. Table-access reads (i_mrd_re) come only in free slots.
 module ita_em_table
@@ -112,33 +114,51 @@ module ita_em_table
   // -----------------------------------------------------------------------------------------
   // Stage R: way RAMs, two copies, written together; copy 0 also serves table-access reads
   // -----------------------------------------------------------------------------------------
-  em_entry_t          rdata[NLKP] [EM_WAYS];
-  logic               re   [NLKP];
-  logic      [BW-1:0] raddr[NLKP];
+  // The way RAMs store SEW bits of an entry: the index bits that no destination the resolver
+  // can act on uses are left out (ita_em_pkg::stored_entry_w) and read back as zero.
+  localparam int unsigned SEW = stored_entry_w(CFG);
+
+  em_entry_t           rdata    [NLKP] [EM_WAYS];
+  logic                re       [NLKP];
+  logic      [ BW-1:0] raddr    [NLKP];
+  // wword: the write as a way RAM stores it; wr_entry: the same as an entry, for forwarding.
+  logic      [SEW-1:0] wword;
+  em_entry_t           wr_entry;
+
+  assign wword    = SEW'(entry_pack(CFG, i_wr_entry));
+  assign wr_entry = entry_unpack(CFG, EM_ENTRY_W'(wword));
+
+  // A way RAM small enough to be built from flops (at most RAM_FLOP_MAX_BITS) is read in every
+  // cycle: there a read costs nothing and a read enable would cost a multiplexer per bit of
+  // the read register. Its read data are used only in the cycle after a lookup, a slot or a
+  // table-access read, and those always read.
+  localparam bit RD_ALWAYS = (SEW * CFG.MAC_BUCKETS) <= ita_common_pkg::RAM_FLOP_MAX_BITS;
 
   always_comb begin
-    re[0]    = i_r_vld || i_mrd_re;
+    re[0]    = RD_ALWAYS || i_r_vld || i_mrd_re;
     raddr[0] = i_r_vld ? h_r[0] : i_mrd_bucket;
-    re[1]    = i_r_vld;
+    re[1]    = RD_ALWAYS || i_r_vld;
     raddr[1] = h_r[1];
   end
 
   for (genvar c = 0; c < NLKP; c++) begin : g_copy
     for (genvar w = 0; w < EM_WAYS; w++) begin : g_way
-      logic we;
+      logic           we;
+      logic [SEW-1:0] rword;
       assign we = i_wr_vld && (i_wr_way == EM_WAY_W'(w));
       ita_ram_1r1w #(
-          .W(EM_ENTRY_W),
+          .W(SEW),
           .D(CFG.MAC_BUCKETS)
       ) u_ram (
           .i_clk  (i_clk),
           .i_re   (re[c]),
           .i_raddr(raddr[c]),
-          .o_rdata(rdata[c][w]),
+          .o_rdata(rword),
           .i_we   (we),
           .i_waddr(i_wr_bucket),
-          .i_wdata(i_wr_entry)
+          .i_wdata(wword)
       );
+      assign rdata[c][w] = entry_unpack(CFG, EM_ENTRY_W'(rword));
     end
   end
 
@@ -269,7 +289,8 @@ module ita_em_table
   logic                     wd1_vld_r;
   logic      [      BW-1:0] wd1_bucket_r;
   logic      [EM_WAY_W-1:0] wd1_way_r;
-  em_entry_t                wd1_entry_r;
+  logic      [     SEW-1:0] wd1_word_r;
+  em_entry_t                wd1_entry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,33 +304,71 @@ module ita_em_table
     if (i_wr_vld) begin
       wd1_bucket_r <= i_wr_bucket;
       wd1_way_r    <= i_wr_way;
-      wd1_entry_r  <= i_wr_entry;
+      wd1_word_r   <= wword;
     end
   end
+
+  assign wd1_entry = entry_unpack(CFG, EM_ENTRY_W'(wd1_word_r));
 
   // -----------------------------------------------------------------------------------------
   // Stage C: forwarding, 4-way compare, lowest matching way
   // -----------------------------------------------------------------------------------------
-  em_entry_t   ways   [NLKP] [EM_WAYS];
-  logic        match  [NLKP] [EM_WAYS];
+  // Forwarding is applied to the compare results and to the entry attributes, not to whole
+  // entries: the key of a forwarded entry is compared once per lookup (one comparator per
+  // write register and lookup instead of a 76-bit multiplexer per way), and a way whose
+  // bucket and way a write hits takes that write's match and attributes. The write of stage
+  // C's cycle wins over the one registered in stage R's cycle; both win over the RAM word.
+  typedef struct packed {
+    logic     valid;
+    logic     is_static;
+    logic     mirror;
+    logic     copy_cpu;
+    em_dest_t dest;
+  } way_attr_t;
+
+  // The key bits of the entry are compared, not carried.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic way_attr_t attr_of(em_entry_t e);
+    way_attr_t a;
+    a.valid     = e.valid;
+    a.is_static = e.is_static;
+    a.mirror    = e.mirror;
+    a.copy_cpu  = e.copy_cpu;
+    a.dest      = e.dest;
+    return a;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  way_attr_t attr[NLKP][EM_WAYS];
+  logic match[NLKP][EM_WAYS];
+  logic fwd1[NLKP][EM_WAYS];  // the write of stage R's cycle hits this way
+  logic fwd2[NLKP][EM_WAYS];  // the write of stage C's cycle hits this way
+  logic match1[NLKP];  // the key matches the entry written in stage R's cycle
+  logic match2[NLKP];  // the key matches the entry written in stage C's cycle
   em_tbl_res_t res_nxt[NLKP];
-  em_tbl_res_t res_r  [NLKP];
-  em_key_t     key_c  [NLKP];
+  em_tbl_res_t res_r[NLKP];
+  em_key_t key_c[NLKP];
 
   assign key_c[0] = i_dkey_c;
   assign key_c[1] = i_skey_c;
 
   always_comb begin
     for (int l = 0; l < NLKP; l++) begin
+      match1[l] = wd1_entry.valid && (wd1_entry.key == key_c[l]);
+      match2[l] = wr_entry.valid && (wr_entry.key == key_c[l]);
       for (int w = 0; w < EM_WAYS; w++) begin
-        ways[l][w] = rdata[l][w];
-        if (wd1_vld_r && wd1_bucket_r == h_c_r[l] && wd1_way_r == EM_WAY_W'(w)) begin
-          ways[l][w] = wd1_entry_r;
+        fwd1[l][w] = wd1_vld_r && wd1_bucket_r == h_c_r[l] && wd1_way_r == EM_WAY_W'(w);
+        fwd2[l][w] = i_wr_vld && i_wr_bucket == h_c_r[l] && i_wr_way == EM_WAY_W'(w);
+        if (fwd2[l][w]) begin
+          attr[l][w]  = attr_of(wr_entry);
+          match[l][w] = match2[l];
+        end else if (fwd1[l][w]) begin
+          attr[l][w]  = attr_of(wd1_entry);
+          match[l][w] = match1[l];
+        end else begin
+          attr[l][w]  = attr_of(rdata[l][w]);
+          match[l][w] = rdata[l][w].valid && (rdata[l][w].key == key_c[l]);
         end
-        if (i_wr_vld && i_wr_bucket == h_c_r[l] && i_wr_way == EM_WAY_W'(w)) begin
-          ways[l][w] = i_wr_entry;
-        end
-        match[l][w] = ways[l][w].valid && (ways[l][w].key == key_c[l]);
       end
     end
   end
@@ -321,10 +380,10 @@ module ita_em_table
         if (match[l][w]) begin
           res_nxt[l].hit       = 1'b1;
           res_nxt[l].way       = EM_WAY_W'(w);
-          res_nxt[l].dest      = ways[l][w].dest;
-          res_nxt[l].is_static = ways[l][w].is_static;
-          res_nxt[l].mirror    = ways[l][w].mirror;
-          res_nxt[l].copy_cpu  = ways[l][w].copy_cpu;
+          res_nxt[l].dest      = attr[l][w].dest;
+          res_nxt[l].is_static = attr[l][w].is_static;
+          res_nxt[l].mirror    = attr[l][w].mirror;
+          res_nxt[l].copy_cpu  = attr[l][w].copy_cpu;
         end
       end
     end
@@ -341,7 +400,7 @@ module ita_em_table
   always_comb begin
     free_nxt = '0;
     for (int w = EM_WAYS - 1; w >= 0; w--) begin
-      if (!ways[0][w].valid) begin
+      if (!attr[0][w].valid) begin
         free_nxt.vld = 1'b1;
         free_nxt.way = EM_WAY_W'(w);
       end
@@ -351,8 +410,8 @@ module ita_em_table
   assign age_bit_c = HBW'({h_c_r[0], i_age_way_c});
 
   always_comb begin
-    age_nxt.valid     = ways[0][i_age_way_c].valid;
-    age_nxt.is_static = ways[0][i_age_way_c].is_static;
+    age_nxt.valid     = attr[0][i_age_way_c].valid;
+    age_nxt.is_static = attr[0][i_age_way_c].is_static;
     age_nxt.hit       = hword_c[age_bit_c];
   end
 
@@ -395,5 +454,15 @@ module ita_em_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_mrd_re |-> (i_mrd_hit_addr[IW-1:EM_WAY_W] == i_mrd_bucket))
   else $error("ita_em_table: hit-bit read address and bucket read address differ");
+
+  // A valid port or group entry is stored with its whole index (every destination the
+  // resolver can act on fits the stored bits); only discard, trap and invalid entries can
+  // carry index bits that are not stored.
+  a_wr_index_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_wr_vld && i_wr_entry.valid &&
+                   (i_wr_entry.dest.kind == EMD_PORT || i_wr_entry.dest.kind == EMD_GROUP) |->
+                   (wr_entry == i_wr_entry))
+  else $error("ita_em_table: a port or group entry written with index bits that are not stored");
 
 endmodule : ita_em_table

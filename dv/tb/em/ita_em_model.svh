@@ -90,7 +90,20 @@ class ita_em_model;
     log_put(c);
     if (ent[f].valid) nvalid[tbl]--;
     if (e.valid) nvalid[tbl]++;
+    // Only the low index bits that a port id or a group index needs are stored (chapter
+    // "Table access", entry layout); the bits above read 0.
+    e.dest.index &= GROUP_W'((1 << dest_idx_bits()) - 1);
     ent[f] = e;
+  endfunction
+
+  // Stored bits of dest.index: enough for a port id up to the CPU port and a group index.
+  function int unsigned dest_idx_bits();
+    int unsigned n;
+    int unsigned b;
+    n = (nports + 1 > ngroups) ? nports + 1 : ngroups;
+    b = 1;
+    while ((1 << b) < n) b++;
+    return b;
   endfunction
 
   function void set_hit(longint cyc, int unsigned tbl, int unsigned idx, bit v, int unsigned src);

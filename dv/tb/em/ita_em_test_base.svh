@@ -96,6 +96,13 @@ virtual class ita_em_test_base;
     return e;
   endfunction
 
+  // The entry as the engine stores it: of dest.index only the low bits that a port id or a
+  // group index needs (chapter "Table access", entry layout); the bits above read 0.
+  function em_entry_t stored(em_entry_t e);
+    e.dest.index &= GROUP_W'((1 << env.model.dest_idx_bits()) - 1);
+    return e;
+  endfunction
+
   function table_id_e tid(int unsigned tbl);
     case (tbl)
       0: return TBL_EM_BUCKET0;

@@ -60,7 +60,7 @@ class ita_em_test_order extends ita_em_test_base;
   function em_result_t hit_res(em_entry_t e, int unsigned where, int unsigned loc);
     em_result_t r;
     r.hit = 1'b1;
-    r.dest = e.dest;
+    r.dest = stored(e).dest;
     r.is_static = e.is_static;
     r.mirror = e.mirror;
     r.copy_cpu = e.copy_cpu;

@@ -31,7 +31,7 @@ class ita_em_test_smoke extends ita_em_test_base;
   function em_result_t exp_hit(em_entry_t e, int unsigned where, int unsigned loc);
     em_result_t r;
     r.hit = 1'b1;
-    r.dest = e.dest;
+    r.dest = stored(e).dest;
     r.is_static = e.is_static;
     r.mirror = e.mirror;
     r.copy_cpu = e.copy_cpu;
@@ -145,7 +145,7 @@ class ita_em_test_smoke extends ita_em_test_base;
     env.wait_ta();
     if (!op.done || op.rdata[127] !== 1'b1) env.error("smoke: source hit did not set it");
     if (op.done && op.rdata[126:76] !== '0) env.error("smoke: reserved bits read not zero");
-    if (op.done && op.rdata[75:0] !== e[8]) env.error("smoke: entry read back differs");
+    if (op.done && op.rdata[75:0] !== stored(e[8])) env.error("smoke: entry read back differs");
     env.sfocus.delete();
     env.focus.delete();
     env.focus.push_back(k[2]);
@@ -233,7 +233,8 @@ class ita_em_test_smoke extends ita_em_test_base;
       expect_rsp(op, 1'b0, $sformatf("table %0d, invalid entry with a bad destination", t));
       op = ta_read(t, 1);
       env.wait_ta();
-      if (op.done && op.rdata[75:0] !== e2) env.error("smoke: invalid entry not written as is");
+      if (op.done && op.rdata[75:0] !== stored(e2))
+        env.error("smoke: invalid entry not written as is");
     end
 
     // Tables of other units: no answer.
