@@ -412,10 +412,15 @@ one read port in the core clock); the sizes follow from ``ita_cfg_pkg`` (``ING_R
      - 42 b x 512
      - 42 b x 64
      - one write per frame; one read per frame
-   * - drop event FIFO (``ing_ev_t``)
+   * - MAC port drop event FIFO (``ing_ev_t``)
      - 20 b x 8
      - 20 b x 8
      - one write per dropped frame; one read per cycle over all sources
+   * - CPU drop event FIFO (``ing_ev_t`` and ``ing_inj_t``: the dropped frame's inject
+       fields, for the packet tracer)
+     - 46 b x 4
+     - 46 b x 4
+     - as the MAC ports'; the inject stream waits while it is full
    * - row prefetch register (flops)
      - 512 b
      - 128 b
@@ -465,23 +470,28 @@ Hazards and their resolution
 Drop events
 -----------
 
-Each source writes at most one event per frame, at the frame's last beat, into its 8-entry
-event FIFO (``ita_async_fifo`` ``PKT=0``). The core side (``ita_ing_evt``) reads every FIFO
-in every cycle in which it holds an event and adds the event into a counting slot of its
-source and reason (one slot per source and ingress drop reason: DROP_RUNT,
-DROP_ING_OVERFLOW, DROP_RX_DISABLED, DROP_INJECT_HEADER). A round-robin arbiter over the
-non-empty slots sends one slot per cycle on ``o_evt_drop_ing`` as one bulk event
-(``cnt_bulk_evt_t``: reason, packets, bytes) and empties it. Sizing (chapter "Observability
-unit", "Event path and its bound"):
+Each source writes at most one event per frame, at the frame's last beat, into its event FIFO
+(``ita_async_fifo`` ``PKT=0``; 8 entries for a MAC port, ``ita_ing_pkg::EVT_AW``; 4 for the CPU
+source, ``EVT_CPU_AW``: the inject stream is back-pressured while that FIFO is full, so no
+event is lost at any depth, and the depth only sets how many dropped inject frames in a row
+pass before the stream waits for the core side). The core side (``ita_ing_evt``) reads every
+FIFO in every cycle in which it holds an event and adds the event into a counting slot of its
+source and reason (one slot per drop reason that the source can have: a MAC port DROP_RUNT,
+DROP_ING_OVERFLOW and DROP_RX_DISABLED, the CPU source DROP_RUNT and DROP_INJECT_HEADER; the
+CPU source is back-pressured instead of overflowing and waits for the init sweep, and an event
+of another reason is asserted never to come). A round-robin arbiter over the non-empty slots
+sends one slot per cycle on ``o_evt_drop_ing`` as one bulk event (``cnt_bulk_evt_t``: reason,
+packets, bytes) and empties it. Sizing (chapter "Observability unit", "Event path and its
+bound"):
 
-* A source writes at most one event per cycle of its own clock (390.625 or 200 MHz), slower
-  than the core clock, and its FIFO is read every core cycle, so it holds at most the events
-  of one pointer round trip (at most 7 of 8); no event finds it full (asserted in
+* A MAC port writes at most one event per cycle of its own clock (390.625 MHz), slower than
+  the core clock, and its FIFO is read every core cycle, so it holds at most the events of
+  one pointer round trip (at most 7 of 8); no event finds it full (asserted in
   ``ita_ing_port``), whatever the drop rate, one-beat runts with tvalid held high included.
   The margin is one entry; the storm of one-beat runts of the aggregator bench (``make test
   TB=ing``, run ``tbl``, both configurations) loses no event at 8 entries.
-* A non-empty slot is sent within NSLOT - 1 grants (NSLOT = 4 x the sources: 36 on
-  Edge-switch, 20 on Lab-min) and holds at most NSLOT events, within the bulk event's 7-bit
+* A non-empty slot is sent within NSLOT - 1 grants (NSLOT = 3 x the MAC ports + 2: 26 on
+  Edge-switch, 14 on Lab-min) and holds at most NSLOT events, within the bulk event's 7-bit
   packet and 21-bit byte fields (asserted; checked at elaboration).
 * The ``evt_lost`` flag of ``TBL_ING_PORT`` stays in the table and reads 0.
 

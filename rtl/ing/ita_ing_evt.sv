@@ -2,12 +2,13 @@
 //
 // Function: every source's drop event FIFO (first word fall through, written in the
 // source's clock) is popped in every cycle in which it holds an event, and the event is added
-// into a counting slot of its source and reason (one slot per source and ingress drop
-// reason: runt, ingress overflow, receive disabled, inject header). A round-robin arbiter
-// over the non-empty slots sends one slot per cycle onto o_evt_drop_ing as one bulk event
-// (idx = drop reason, pkts and bytes of the slot) and empties it; an event for that slot in
-// the same cycle starts it again. A source writes at most one event per cycle of its own
-// clock, slower than the core clock, so its FIFO never fills; a non-empty slot is sent
+// into a counting slot of its source and reason (one slot per drop reason the source can
+// have: a MAC port runt, ingress overflow and receive disabled, the CPU source runt and
+// inject header). A round-robin arbiter over the non-empty slots sends one slot per cycle
+// onto o_evt_drop_ing as one bulk event (idx = drop reason, pkts and bytes of the slot) and
+// empties it; an event for that slot in the same cycle starts it again. A MAC port writes at
+// most one event per cycle of its own clock, slower than the core clock, so its FIFO never
+// fills (the CPU source's is back-pressured); a non-empty slot is sent
 // within NSLOT - 1 grants, so it holds at most NSLOT events (asserted); a slot is as wide as
 // that bound needs, within the bulk event's widths (checked at elaboration). A source's
 // events go to one of its slots at a time, so each source has one adder, after a select of
@@ -36,34 +37,56 @@ module ita_ing_evt
     output logic                   o_irq_drop
 );
 
-  // Ingress drop reasons, as slot numbers within a source.
-  localparam int unsigned NR = 4;
-  localparam int unsigned RW = $clog2(NR);
-  localparam int unsigned NSLOT = NS * NR;
+  // Drop reasons of a source, as slot numbers within it: a MAC port's three (it has no
+  // inject header), the CPU source's two (back-pressured: no overflow; it waits for the init
+  // sweep and has no receive enable). A source's slots start at slot NR_MAC x source.
+  localparam int unsigned NP = NS - 1;  // the CPU source is source NP
+  localparam int unsigned NR_MAC = 3;
+  localparam int unsigned NR_CPU = 2;
+  localparam int unsigned RW = 2;
+  localparam int unsigned NSLOT = NP * NR_MAC + NR_CPU;
   localparam int unsigned SLW = $clog2(NSLOT);
   // A slot holds at most NSLOT events of at most 2**LEN_W - 1 bytes each; NSLOT + 1 still
   // fits the packet field, so a count past the bound shows in the assertion below.
   localparam int unsigned SPW = $clog2(NSLOT + 2);
   localparam int unsigned SBW = LEN_W + SPW;
-  localparam drop_reason_e SLOT_REASON[NR] = '{
-      DROP_RUNT,
-      DROP_ING_OVERFLOW,
-      DROP_RX_DISABLED,
-      DROP_INJECT_HEADER
-  };
+  localparam drop_reason_e MAC_REASON[NR_MAC] = '{DROP_RUNT, DROP_ING_OVERFLOW, DROP_RX_DISABLED};
+  localparam drop_reason_e CPU_REASON[NR_CPU] = '{DROP_RUNT, DROP_INJECT_HEADER};
 
   if (SPW > BULK_PKT_W || SBW > BULK_BYTE_W) begin : g_param_error
     $error("ita_ing_evt: a counting slot can exceed the bulk event's packet or byte field");
   end
 
-  function automatic logic [RW-1:0] slot_of(drop_reason_e r);
+  // Slot number within source s of reason r (a reason the source cannot have maps onto one
+  // of its slots; the assertion below rules it out).
+  function automatic logic [RW-1:0] slot_of(int unsigned s, drop_reason_e r);
+    if (s == NP) begin
+      return (r == DROP_INJECT_HEADER) ? RW'(1) : RW'(0);
+    end
     case (r)
       DROP_RUNT:         return RW'(0);
       DROP_ING_OVERFLOW: return RW'(1);
-      DROP_RX_DISABLED:  return RW'(2);
-      default:           return RW'(3);
+      default:           return RW'(2);
     endcase
   endfunction
+
+  // Drop reason counted by each slot.
+  typedef drop_reason_e slot_reason_t[NSLOT];
+
+  function automatic slot_reason_t slot_reasons();
+    slot_reason_t a;
+    for (int unsigned s = 0; s < NP; s++) begin
+      for (int unsigned r = 0; r < NR_MAC; r++) begin
+        a[s*NR_MAC+r] = MAC_REASON[r];
+      end
+    end
+    for (int unsigned r = 0; r < NR_CPU; r++) begin
+      a[NP*NR_MAC+r] = CPU_REASON[r];
+    end
+    return a;
+  endfunction
+
+  localparam slot_reason_t SLOT_REASON = slot_reasons();
 
   // -----------------------------------------------------------------------------------------
   // Counting slots
@@ -84,23 +107,24 @@ module ita_ing_evt
   always_comb begin : p_add
     slot_add = '0;
     for (int unsigned s = 0; s < NS; s++) begin
-      if (i_ev_vld[s]) slot_add[s*NR+int'(slot_of(i_ev[s].reason))] = 1'b1;
+      if (i_ev_vld[s]) slot_add[s*NR_MAC+int'(slot_of(s, i_ev[s].reason))] = 1'b1;
     end
   end
 
   for (genvar s = 0; s < NS; s++) begin : g_src
+    localparam int unsigned NRS = (s == NP) ? NR_CPU : NR_MAC;  // slots of this source
     logic [ RW-1:0] sel;  // the slot this source's event adds into
     logic [SPW-1:0] base_p;  // that slot as it stands, empty if it is granted this cycle
     logic [SBW-1:0] base_b;
     logic [SPW-1:0] sum_p;
     logic [SBW-1:0] sum_b;
 
-    assign sel = slot_of(i_ev[s].reason);
+    assign sel = slot_of(s, i_ev[s].reason);
 
     always_comb begin : p_sum
-      base_p = slot_pkts_r[s*NR+int'(sel)];
-      base_b = slot_bytes_r[s*NR+int'(sel)];
-      if (gnt[s*NR+int'(sel)]) begin
+      base_p = slot_pkts_r[s*NR_MAC+int'(sel)];
+      base_b = slot_bytes_r[s*NR_MAC+int'(sel)];
+      if (gnt[s*NR_MAC+int'(sel)]) begin
         base_p = '0;
         base_b = '0;
       end
@@ -109,8 +133,8 @@ module ita_ing_evt
     end
 
     // A granted slot is emptied; the event of the same cycle starts it again.
-    for (genvar r = 0; r < NR; r++) begin : g_slot
-      localparam int unsigned K = s * NR + r;
+    for (genvar r = 0; r < NRS; r++) begin : g_slot
+      localparam int unsigned K = s * NR_MAC + r;
       assign slot_any[K] = (slot_pkts_r[K] != '0);
 
       always_ff @(posedge i_clk) begin
@@ -164,7 +188,7 @@ module ita_ing_evt
     sel_pkts  = '0;
     sel_bytes = '0;
     for (int unsigned k = 0; k < NSLOT; k++) begin
-      sel_idx   = sel_idx | ({CNT_IDX_W{gnt[k]}} & CNT_IDX_W'(SLOT_REASON[k&(NR-1)]));
+      sel_idx   = sel_idx | ({CNT_IDX_W{gnt[k]}} & CNT_IDX_W'(SLOT_REASON[k]));
       sel_pkts  = sel_pkts | ({SPW{gnt[k]}} & slot_pkts_r[k]);
       sel_bytes = sel_bytes | ({SBW{gnt[k]}} & slot_bytes_r[k]);
     end
@@ -188,13 +212,13 @@ module ita_ing_evt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt))
   else $error("ita_ing_evt: more than one counting slot sent");
 
-  // Every event is an ingress drop reason with a slot of its own.
+  // Every event is a drop reason that its source has a slot for.
   for (genvar s = 0; s < NS; s++) begin : g_reason_chk
     a_reason_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_ev_vld[s] |-> (i_ev[s].reason == SLOT_REASON[slot_of(
-        i_ev[s].reason
-    )]))
+        i_ev_vld[s] |-> (i_ev[s].reason == SLOT_REASON[s*NR_MAC+int'(slot_of(
+        s, i_ev[s].reason
+    ))]))
     else $error("ita_ing_evt: drop event of source %0d with a reason without a slot", s);
   end
 

@@ -178,8 +178,8 @@ module ita_ing_inj
   logic                         ev_we;
   ing_ev_t                      ev_wdata;
   logic                         ev_full;
-  logic        [      EVT_AW:0] ev_free;
-  logic        [      EVT_AW:0] ev_level;
+  logic        [  EVT_CPU_AW:0] ev_free;
+  logic        [  EVT_CPU_AW:0] ev_level;
   logic                         ev_lost;
   logic                         discard;
 
@@ -268,7 +268,7 @@ module ita_ing_inj
 
   ita_async_fifo #(
       .W  ($bits(ing_inj_t) + $bits(ing_ev_t)),
-      .AW (EVT_AW),
+      .AW (EVT_CPU_AW),
       .PKT(1'b0)
   ) u_ev_fifo (
       .i_wclk   (i_ctrl_clk),

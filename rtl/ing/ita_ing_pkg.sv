@@ -11,6 +11,10 @@ package ita_ing_pkg;
   // Drop events: entries of each source's event FIFO, 8 (see the specification, chapter
   // "Ingress aggregator", drop events, for the sizing: at most 7 entries are in use).
   localparam int unsigned EVT_AW = 3;
+  // The CPU source's drop event FIFO: 4 entries. The inject stream is back-pressured while
+  // the FIFO is full, so no event is lost at any depth; the depth only sets how many dropped
+  // inject frames in a row pass before the stream waits for the core side to read.
+  localparam int unsigned EVT_CPU_AW = 2;
 
   // Frame queue between the scheduler and the row reader.
   localparam int unsigned FQ_DEPTH = 4;
