@@ -10,14 +10,14 @@
 // are counter-table reads with index bit SNAP.
 // Table access: a request for an owned table is checked (else err in the cycle after the
 // request); a counter access goes to its bank (both drop banks for the drop table), which
-// serves it in a slot without an event or claims one after CLAIM_WAIT cycles; the bank
-// values are summed (32-bit halves) and answered with one o_ta_rsp pulse with the request's
-// tag. TBL_OBS_WM and TBL_OBS_CTRL are answered in cycle 2. A new request replaces one in
-// progress; a bank result of the old one is then ignored.
-// Latency: counter answer in cycle 8 without events; at most 24 + (deferred events of its
-// banks at the claim) under any event load. Specification chapter "Observability unit".
-// Init: after reset every entry of every bank is written zero (one entry per cycle, all
-// banks together), then o_init_done rises; accesses wait for it.
+// serves it in a slot without an event or claims one after CLAIM_WAIT cycles; all banks of
+// it issue in one cycle, one register per operand takes their values (the banks have none),
+// summed in 32-bit halves and answered with one o_ta_rsp pulse with the request's tag. A new
+// request replaces one in progress (its bank results are ignored). TBL_OBS_WM and
+// TBL_OBS_CTRL are answered in cycle 2. Latency: counter answer in cycle 8, under any event
+// load by 24 + V + O (V deferred events of its banks at the claim, O of them older than a
+// snapshot request; chapter "Observability unit"). Init: every entry written zero after
+// reset, one per cycle in all banks together, then o_init_done; accesses wait for it.
 module ita_obs
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -293,12 +293,20 @@ module ita_obs
   end
 
   // -----------------------------------------------------------------------------------------
-  // Counter access in progress
+  // Counter access in progress. Every bank of the access issues it in one cycle (bank_go);
+  // its result is in the banks' S3 three cycles later and, for a snapshot RAM word, on the
+  // bank's o_acc_val in the cycle after (the done cycle). iss_r follows the issue to the done
+  // cycle; a new request, an error answer or a fixed-latency access clears it, so that a
+  // result of a replaced access is never collected.
   // -----------------------------------------------------------------------------------------
+  localparam int unsigned ISS_S3 = 2;  // iss_r bit of the S3 cycle
+  localparam int unsigned ISS_DONE = 3;  // iss_r bit of the done cycle
+
   logic act_r;  // an access is in progress
   logic [NUM_BANKS-1:0] need_r;  // banks that serve it
   logic [NUM_BANKS-1:0] pend_r;  // banks that have not issued it yet
-  logic [NUM_BANKS-1:0] got_r;  // banks that have returned their value
+  logic [ISS_DONE:0] iss_r;  // the access issued 1 to ISS_DONE + 1 cycles ago
+  logic got_r;  // the banks' values are collected
   logic [IDX_W-1:0] idx_r;
   logic clr_r;
   logic snap_r;
@@ -309,44 +317,42 @@ module ita_obs
 
   logic [NUM_BANKS-1:0] bank_ready;
   logic [NUM_BANKS-1:0] bank_go;  // issue in every bank of the access in the same cycle
+  logic [NUM_BANKS-1:0] bank_s3;
+  logic [NUM_BANKS-1:0] bank_ram;
   logic [NUM_BANKS-1:0] bank_done;
-  logic [TA_TAG_W-1:0] bank_tag[NUM_BANKS];
-  obs_cnt_t bank_data[NUM_BANKS];
-  logic [NUM_BANKS-1:0] bank_hit;  // a result of the access in progress
+  obs_cnt_t bank_val[NUM_BANKS];
 
   assign claim   = (32'(wait_r) >= CLAIM_WAIT);
   assign bank_go = ((pend_r & ~bank_ready) == '0) ? pend_r : '0;
-  assign all_got = act_r && (got_r == need_r);
-
-  always_comb begin : p_hit
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      bank_hit[b] = act_r && need_r[b] && !got_r[b] && bank_done[b] && (bank_tag[b] == tag_r);
-    end
-  end
+  assign all_got = act_r && got_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_r  <= 1'b0;
       need_r <= '0;
       pend_r <= '0;
-      got_r  <= '0;
+      iss_r  <= '0;
+      got_r  <= 1'b0;
       wait_r <= '0;
     end else begin
+      iss_r <= {iss_r[ISS_DONE-1:0], (bank_go != '0)};
       if (take_req) begin
         // A new request replaces the one in progress.
         act_r  <= 1'b1;
         need_r <= req_banks;
         pend_r <= req_banks;
-        got_r  <= '0;
+        iss_r  <= '0;
+        got_r  <= 1'b0;
         wait_r <= '0;
       end else if (bad_req || fix_req || all_got) begin
         act_r  <= 1'b0;
         need_r <= '0;
         pend_r <= '0;
-        got_r  <= '0;
+        iss_r  <= '0;
+        got_r  <= 1'b0;
       end else begin
         pend_r <= pend_r & ~bank_go;
-        got_r  <= got_r | bank_hit;
+        if (act_r && iss_r[ISS_DONE]) got_r <= 1'b1;
         if (!claim && !sweep_r && (pend_r != '0)) wait_r <= wait_r + WAIT_W'(1);
       end
     end
@@ -429,46 +435,72 @@ module ita_obs
         .i_acc_idx   (AW'(idx_r)),
         .i_acc_clr   (clr_r),
         .i_acc_snap  (snap_r),
-        .i_acc_tag   (tag_r),
         .o_acc_ready (bank_ready[b]),
         .i_acc_go    (bank_go[b]),
-        .o_acc_done  (bank_done[b]),
-        .o_acc_tag   (bank_tag[b]),
-        .o_acc_data  (bank_data[b])
+        .o_acc_s3    (bank_s3[b]),
+        .o_acc_ram   (bank_ram[b]),
+        .o_acc_val   (bank_val[b]),
+        .o_acc_done  (bank_done[b])
     );
   end
 
   // -----------------------------------------------------------------------------------------
   // Results: the ingress drop bank or the single bank into operand A, the pipeline drop bank
-  // into operand B (zero for the single-bank tables), then a 64-bit sum in two stages.
+  // into operand B (zero for the single-bank tables). In the S3 cycle each operand register
+  // takes its bank's value (need_r selects one bank per operand) and notes whether the value
+  // is the snapshot RAM word instead; in the done cycle the bank shows that word on the same
+  // output and it replaces the value. Then a 64-bit sum in two stages.
   // -----------------------------------------------------------------------------------------
-  obs_cnt_t res_a_r;
-  obs_cnt_t res_b_r;
-  obs_cnt_t res_a_nxt;
-  logic     res_a_we;  // a bank other than the pipeline drop bank returns its value
+  logic     [NUM_BANKS-1:0] sel_a;  // the operand A bank of the access in progress
+  logic                     sel_b;  // the access reads the pipeline drop bank (operand B)
+  logic                     s3_now;  // the access in progress is in its banks' S3
+  logic                     done_now;  // ... in its done cycle
+  obs_cnt_t                 val_a;
+  logic                     ram_a;
+  obs_cnt_t                 res_a_r;
+  obs_cnt_t                 res_b_r;
+  logic                     ram_a_r;  // operand A is the snapshot RAM word of its bank
+  logic                     ram_b_r;
 
+  always_comb begin : p_sel
+    sel_a = need_r;
+    sel_a[BANK_DROP_CORE] = 1'b0;
+  end
+
+  assign sel_b    = need_r[BANK_DROP_CORE];
+  assign s3_now   = act_r && iss_r[ISS_S3];
+  assign done_now = act_r && iss_r[ISS_DONE];
+
+  // One bank per operand: an AND-OR selection.
   always_comb begin : p_res_a
-    res_a_we  = 1'b0;
-    res_a_nxt = '0;
+    val_a = '0;
+    ram_a = 1'b0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      if ((b != BANK_DROP_CORE) && bank_hit[b]) begin
-        res_a_we  = 1'b1;
-        res_a_nxt = bank_data[b];
+      if (sel_a[b]) begin
+        val_a = val_a | bank_val[b];
+        ram_a = ram_a | bank_ram[b];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (res_a_we) begin
-      res_a_r <= res_a_nxt;
+    if (s3_now) begin
+      res_a_r <= val_a;
+      ram_a_r <= ram_a;
+    end else if (done_now && ram_a_r) begin
+      res_a_r <= val_a;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (take_req) begin
       res_b_r <= '0;
-    end else if (bank_hit[BANK_DROP_CORE]) begin
-      res_b_r <= bank_data[BANK_DROP_CORE];
+      ram_b_r <= 1'b0;
+    end else if (s3_now && sel_b) begin
+      res_b_r <= bank_val[BANK_DROP_CORE];
+      ram_b_r <= bank_ram[BANK_DROP_CORE];
+    end else if (done_now && ram_b_r) begin
+      res_b_r <= bank_val[BANK_DROP_CORE];
     end
   end
 
@@ -586,12 +618,21 @@ module ita_obs
   a_pend_in_need :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_r & ~need_r) == '0)
   else $error("ita_obs: bank pending outside the access");
-  a_got_in_need :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (got_r & ~need_r) == '0)
-  else $error("ita_obs: bank result outside the access");
-  a_got_after_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (got_r & pend_r) == '0)
-  else $error("ita_obs: bank result before the bank took the access");
+  // The banks of the access have their values in S3 and done exactly when the unit expects
+  // them (the banks keep no result register).
+  a_s3_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_now |-> ((bank_s3 & need_r) == need_r))
+  else $error("ita_obs: a bank of the access is not in S3 in the cycle expected");
+  a_done_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_now |-> ((bank_done & need_r) == need_r))
+  else $error("ita_obs: a bank of the access has not done it in the cycle expected");
+  a_got_after_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) got_r |-> (pend_r == '0))
+  else $error("ita_obs: bank results before every bank took the access");
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(iss_r))
+  else $error("ita_obs: an access issued twice");
   a_need_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_r |-> ($onehot(
       need_r

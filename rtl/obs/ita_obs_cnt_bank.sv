@@ -1,23 +1,23 @@
 // ita_obs_cnt_bank: one bank of 64-bit packet and byte counters with its update pipeline.
 //
 // Function: DEPTH entries of obs_cnt_t in a one-read one-write RAM. Each event (one per
-// cycle at most, of EVT_PKT_W-bit packets and EVT_BYTE_W-bit bytes) adds to entry i_evt.idx; an
-// access reads an entry and, with clear, writes it back as zero in the same pass. Pipeline:
-// S0 read issue, S1 RAM data and forwarding of the last write, increments, S2 low 32-bit
-// halves, S3 high halves and write back; newer values still in S2 or S3 are forwarded.
-// Slots: an event takes the read port in its cycle; an access takes a cycle without an
-// event or, once i_acc_claim is high, defers that cycle's event into a per-entry store; the
-// next operation on the entry takes it along (or a drain in an idle cycle).
+// cycle at most, of EVT_PKT_W-bit packets and EVT_BYTE_W-bit bytes) adds to entry i_evt.idx;
+// an access reads an entry and, with clear, writes it back as zero in the same pass. Pipeline:
+// S0 read issue, S1 RAM data, forwarding of the last write, increments, S2 low 32-bit halves,
+// S3 high halves and write back; newer values still in S2 or S3 are forwarded.
+// Slots: an event takes the read port in its cycle; an access takes a cycle without an event
+// or, once i_acc_claim is high, defers that cycle's event into a per-entry store; the next
+// operation on the entry takes it along (or a drain in an idle cycle). An event on an entry
+// whose deferred event is older than the last snapshot replaces it (that one is drained).
 // Snapshot: i_snap_req marks every entry pending (ita_obs_snap_copy); the first operation on
-// a pending entry writes its value as of the request cycle into the snapshot RAM (S3); a
-// background copy issues such operations in cycles nothing else wants. A snapshot access
-// (i_acc_snap) returns the entry's snapshot value: the one it computes itself when the entry
-// is still pending, else the snapshot RAM word, read in S3 (every earlier write of that word
-// is then done) and returned from the RAM's read register.
-// Latency: access issue (i_acc_go) to o_acc_done: 4 cycles.
-// Init: while i_sweep is high the bank writes zero at i_sweep_addr (both RAMs).
-// Handshakes: i_acc_go only while o_acc_ready (asserted); o_acc_done is a one-cycle pulse;
-// events are never refused (an event whose slot is claimed is deferred).
+// a pending entry writes its value as of the request cycle (its base, or its new value after
+// an old deferred event) into the snapshot RAM in S3; a background copy fills idle cycles.
+// A snapshot access returns that value, or for an entry no longer pending the snapshot RAM
+// word read in S3. Result: o_acc_val in S3 (o_acc_s3), or with o_acc_ram the snapshot word on
+// o_acc_val one cycle later (o_acc_done); the unit registers it. Init: while i_sweep is high
+// the bank writes zero at i_sweep_addr (both RAMs). Latency: issue to S3 3 cycles.
+// Handshakes: i_acc_go only while o_acc_ready (asserted); o_acc_s3 and o_acc_done are
+// one-cycle pulses; events are never refused (an event whose slot is claimed is deferred).
 module ita_obs_cnt_bank
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -40,24 +40,30 @@ module ita_obs_cnt_bank
     // Snapshot request (one cycle, the snapshot cycle) and copy state
     input  logic                     i_snap_req,
     output logic                     o_copy_busy,
-    // Access: pending level, claim level, entry, clear, snapshot read, tag
+    // Access: pending level, claim level, entry, clear, snapshot read
     input  logic                     i_acc_pend,
     input  logic                     i_acc_claim,
     input  logic     [       AW-1:0] i_acc_idx,
     input  logic                     i_acc_clr,
     input  logic                     i_acc_snap,
-    input  logic     [ TA_TAG_W-1:0] i_acc_tag,
     output logic                     o_acc_ready,   // the access can issue this cycle
     input  logic                     i_acc_go,      // issue it (only while ready)
-    output logic                     o_acc_done,    // its value, before any clear (pulse)
-    output logic     [ TA_TAG_W-1:0] o_acc_tag,
-    output obs_cnt_t                 o_acc_data
+    // Access result: in S3 its value before any clear (o_acc_val), unless o_acc_ram: then
+    // the snapshot RAM word on o_acc_val in the next cycle (the o_acc_done cycle)
+    output logic                     o_acc_s3,
+    output logic                     o_acc_ram,
+    output obs_cnt_t                 o_acc_val,
+    output logic                     o_acc_done
 );
 
   localparam int unsigned HW = CNT_HALF_W;
   localparam int unsigned INC_B_W = EVT_BYTE_W + 1;  // increment: up to two events' bytes
   localparam int unsigned INC_P_W = EVT_PKT_W + 1;
-  localparam int unsigned DEF_W = EVT_PKT_W + EVT_BYTE_W;  // a deferred event: packets and bytes
+  // A deferred event in its store: the packets only where an event can carry more than one,
+  // the bytes only where the bank counts bytes (else they are 1 and 0).
+  localparam int unsigned DEF_PKT_W = (EVT_PKT_W > 1) ? EVT_PKT_W : 0;
+  localparam int unsigned DEF_BYTE_W = HAS_BYTES ? EVT_BYTE_W : 0;
+  localparam int unsigned DEF_W = DEF_PKT_W + DEF_BYTE_W;
   localparam int unsigned RAM_W = HAS_BYTES ? $bits(obs_cnt_t) : CNT_W;
   // Drain selection in two levels (groups of 8 entries) to keep its depth short.
   localparam int unsigned GRP_W = 8;
@@ -86,7 +92,6 @@ module ita_obs_cnt_bank
     logic                  def;
     logic                  sdef;
     logic                  snap;
-    logic [TA_TAG_W-1:0]   tag;    // access tag
     logic [AW-1:0]         idx;
     logic [EVT_BYTE_W-1:0] bytes;  // event: bytes to add
     logic [EVT_PKT_W-1:0]  pkts;   // event: packets to add
@@ -94,28 +99,25 @@ module ita_obs_cnt_bank
 
   // The operation in S2: increments resolved
   typedef struct packed {
-    logic                  vld;
-    logic                  acc;
-    logic                  clr;
-    logic                  sr;
-    logic                  snap;
-    logic [TA_TAG_W-1:0]   tag;
-    logic [AW-1:0]         idx;
-    logic [INC_B_W-1:0]    inc_b;   // bytes to add
-    logic [INC_P_W-1:0]    inc_p;   // packets to add
-    logic [EVT_BYTE_W-1:0] sinc_b;  // bytes of the snapshot value (an old deferred event)
-    logic [EVT_PKT_W-1:0]  sinc_p;
+    logic               vld;
+    logic               acc;
+    logic               clr;
+    logic               sr;
+    logic               snap;
+    logic [AW-1:0]      idx;
+    logic [INC_B_W-1:0] inc_b;  // bytes to add
+    logic [INC_P_W-1:0] inc_p;  // packets to add
+    logic               sdef;   // the snapshot value is the new value (else the base)
   } op2_t;
 
   // The operation in S3, where the increments have been added
   typedef struct packed {
-    logic                vld;
-    logic                acc;
-    logic                clr;
-    logic                sr;
-    logic                snap;
-    logic [TA_TAG_W-1:0] tag;
-    logic [AW-1:0]       idx;
+    logic          vld;
+    logic          acc;
+    logic          clr;
+    logic          sr;
+    logic          snap;
+    logic [AW-1:0] idx;
   } op3_t;
 
   // -----------------------------------------------------------------------------------------
@@ -130,6 +132,7 @@ module ita_obs_cnt_bank
   logic             evt_def;  // its entry has a deferred event: it takes it along
   logic             acc_go;  // the access issues this cycle
   logic             defer;  // the event of this cycle is deferred (its slot was claimed)
+  logic             redefer;  // ... or it replaces its entry's old deferred event
   logic             drn_go;  // a drain issues this cycle
   logic             cp_go;  // a background copy issues this cycle
   logic             cp_vld;
@@ -147,6 +150,7 @@ module ita_obs_cnt_bank
 
   assign evt_ok  = i_evt.vld && !i_sweep && (32'(i_evt.idx) < DEPTH);
   assign evt_def = evt_ok && def_r[AW'(i_evt.idx)];
+  assign redefer = evt_ok && sdef_r[AW'(i_evt.idx)];
 
   always_comb begin : p_ops
     evt_op       = '0;
@@ -155,8 +159,8 @@ module ita_obs_cnt_bank
     evt_op.sdef  = sdef_r[AW'(i_evt.idx)];
     evt_op.snap  = evt_pend;
     evt_op.idx   = AW'(i_evt.idx);
-    evt_op.bytes = EVT_BYTE_W'(i_evt.bytes);
-    evt_op.pkts  = EVT_PKT_W'(i_evt.pkts);
+    evt_op.bytes = redefer ? '0 : EVT_BYTE_W'(i_evt.bytes);
+    evt_op.pkts  = redefer ? '0 : EVT_PKT_W'(i_evt.pkts);
     acc_op       = '0;
     acc_op.vld   = 1'b1;
     acc_op.acc   = 1'b1;
@@ -165,7 +169,6 @@ module ita_obs_cnt_bank
     acc_op.def   = def_r[i_acc_idx];
     acc_op.sdef  = sdef_r[i_acc_idx];
     acc_op.snap  = acc_pend;
-    acc_op.tag   = i_acc_tag;
     acc_op.idx   = i_acc_idx;
     drn_op       = '0;
     drn_op.vld   = 1'b1;
@@ -214,7 +217,7 @@ module ita_obs_cnt_bank
       def_nxt[s0.idx]  = 1'b0;
       sdef_nxt[s0.idx] = 1'b0;
     end
-    if (defer) def_nxt[AW'(i_evt.idx)] = 1'b1;
+    if (defer || redefer) def_nxt[AW'(i_evt.idx)] = 1'b1;
     if (i_snap_req) sdef_nxt = def_nxt;
     if (i_sweep) begin
       def_nxt  = '0;
@@ -301,7 +304,6 @@ module ita_obs_cnt_bank
   op3_t                      s3_r;
   obs_cnt_t                  rdata;  // RAM data of the S1 operation
   logic     [     RAM_W-1:0] ram_rdata;
-  logic     [     DEF_W-1:0] def_rdata;  // deferred event of the S1 operation's entry
   logic     [ EVT_PKT_W-1:0] def_pkts;
   logic     [EVT_BYTE_W-1:0] def_bytes;
   obs_cnt_t                  base1;  // S1: RAM data or the entry written last cycle
@@ -317,18 +319,15 @@ module ita_obs_cnt_bank
   logic     [        HW-1:0] lo_base_b;
   logic     [          HW:0] lo_sum_p;
   logic     [          HW:0] lo_sum_b;
-  logic     [          HW:0] slo_sum_p;  // snapshot value, low halves
-  logic     [          HW:0] slo_sum_b;
   logic     [        HW-1:0] hi_base2_p;
   logic     [        HW-1:0] hi_base2_b;
   logic     [        HW-1:0] s3_lo_p_r;
   logic     [        HW-1:0] s3_lo_b_r;
   logic                      s3_cy_p_r;
   logic                      s3_cy_b_r;
-  logic     [        HW-1:0] s3_slo_p_r;
-  logic     [        HW-1:0] s3_slo_b_r;
-  logic                      s3_scy_p_r;
-  logic                      s3_scy_b_r;
+  logic     [        HW-1:0] s3_lob_p_r;  // S3: low halves of the base
+  logic     [        HW-1:0] s3_lob_b_r;
+  logic                      s3_sdef_r;  // S3: the snapshot value is the new value
   logic     [        HW-1:0] s3_hi_base_p_r;
   logic     [        HW-1:0] s3_hi_base_b_r;
   logic                      fwd_y3_r;  // S3: the last write is this entry
@@ -368,7 +367,6 @@ module ita_obs_cnt_bank
       s1_r.def   <= s0.def;
       s1_r.sdef  <= s0.sdef && s0.def;
       s1_r.snap  <= s0.snap;
-      s1_r.tag   <= s0.tag;
       s1_r.idx   <= s0.idx;
       s1_r.bytes <= s0.bytes;
       s1_r.pkts  <= s0.pkts;
@@ -377,16 +375,14 @@ module ita_obs_cnt_bank
 
   always_ff @(posedge i_clk) begin
     if (s1_r.vld) begin
-      s2_r.acc    <= s1_r.acc;
-      s2_r.clr    <= s1_r.clr;
-      s2_r.sr     <= s1_r.sr;
-      s2_r.snap   <= s1_r.snap;
-      s2_r.tag    <= s1_r.tag;
-      s2_r.idx    <= s1_r.idx;
-      s2_r.inc_b  <= inc_b1;
-      s2_r.inc_p  <= inc_p1;
-      s2_r.sinc_b <= s1_r.sdef ? def_bytes : '0;
-      s2_r.sinc_p <= s1_r.sdef ? def_pkts : '0;
+      s2_r.acc   <= s1_r.acc;
+      s2_r.clr   <= s1_r.clr;
+      s2_r.sr    <= s1_r.sr;
+      s2_r.snap  <= s1_r.snap;
+      s2_r.idx   <= s1_r.idx;
+      s2_r.inc_b <= inc_b1;
+      s2_r.inc_p <= inc_p1;
+      s2_r.sdef  <= s1_r.sdef;
     end
   end
 
@@ -396,7 +392,6 @@ module ita_obs_cnt_bank
       s3_r.clr  <= s2_r.clr;
       s3_r.sr   <= s2_r.sr;
       s3_r.snap <= s2_r.snap;
-      s3_r.tag  <= s2_r.tag;
       s3_r.idx  <= s2_r.idx;
     end
   end
@@ -416,12 +411,8 @@ module ita_obs_cnt_bank
   // The enables are gated by reset: in the first reset cycle the pipeline flops still hold
   // their power-up state, which must not reach the RAM as an access (out of range included).
   logic                 ram_re;
-  logic                 def_re;
-  logic                 def_we;
 
   assign ram_re = s0.vld && i_rst_n;
-  assign def_re = s0.vld && s0.def && i_rst_n;
-  assign def_we = defer && i_rst_n;
   assign snp_re = s3_r.vld && s3_r.sr && !s3_r.snap && i_rst_n;
 
   always_comb begin : p_ram_wr
@@ -481,23 +472,51 @@ module ita_obs_cnt_bank
   );
 
   // Deferred events: written when an event is deferred, read by the next operation on the
-  // entry. That read is never in the cycle of the write to the same entry: a deferral needs
-  // the entry unflagged, and the access issued with it then does not read the store.
-  ita_ram_1r1w #(
-      .W(DEF_W),
-      .D(DEPTH)
-  ) u_def_ram (
-      .i_clk  (i_clk),
-      .i_re   (def_re),
-      .i_raddr(s0.idx),
-      .o_rdata(def_rdata),
-      .i_we   (def_we),
-      .i_waddr(AW'(i_evt.idx)),
-      .i_wdata({EVT_PKT_W'(i_evt.pkts), EVT_BYTE_W'(i_evt.bytes)})
-  );
+  // entry. A claim's deferral needs the entry unflagged, and the access issued with it then
+  // does not read the store; an event that replaces an old deferred event is written in the
+  // cycle in which the drain of that cycle reads the old one from the same word, and the RAM
+  // returns the old word (read before write). A bank whose events are single packets without
+  // bytes stores nothing: a deferred event is then one packet.
+  if (DEF_W > 0) begin : g_def_ram
+    logic             def_re;
+    logic             def_we;
+    logic [DEF_W-1:0] def_wdata;
+    logic [DEF_W-1:0] def_rdata;  // deferred event of the S1 operation's entry
 
-  assign def_pkts  = def_rdata[DEF_W-1:EVT_BYTE_W];
-  assign def_bytes = def_rdata[EVT_BYTE_W-1:0];
+    assign def_re = s0.vld && s0.def && i_rst_n;
+    assign def_we = (defer || redefer) && i_rst_n;
+
+    ita_ram_1r1w #(
+        .W(DEF_W),
+        .D(DEPTH)
+    ) u_def_ram (
+        .i_clk  (i_clk),
+        .i_re   (def_re),
+        .i_raddr(s0.idx),
+        .o_rdata(def_rdata),
+        .i_we   (def_we),
+        .i_waddr(AW'(i_evt.idx)),
+        .i_wdata(def_wdata)
+    );
+
+    // Store layout: {packets, bytes}, each part only where the bank keeps it.
+    if (DEF_PKT_W > 0 && DEF_BYTE_W > 0) begin : g_pb
+      assign def_wdata = {DEF_PKT_W'(i_evt.pkts), DEF_BYTE_W'(i_evt.bytes)};
+      assign def_pkts  = def_rdata[DEF_W-1:DEF_BYTE_W];
+      assign def_bytes = def_rdata[DEF_BYTE_W-1:0];
+    end else if (DEF_BYTE_W > 0) begin : g_b
+      assign def_wdata = DEF_BYTE_W'(i_evt.bytes);
+      assign def_pkts  = EVT_PKT_W'(1);
+      assign def_bytes = def_rdata;
+    end else begin : g_p
+      assign def_wdata = DEF_PKT_W'(i_evt.pkts);
+      assign def_pkts  = def_rdata;
+      assign def_bytes = '0;
+    end
+  end else begin : g_no_def_ram
+    assign def_pkts  = EVT_PKT_W'(1);
+    assign def_bytes = '0;
+  end
 
   // -----------------------------------------------------------------------------------------
   // S1: RAM data, forwarding of the last write; match flags for S2 and S3; increments
@@ -537,8 +556,6 @@ module ita_obs_cnt_bank
     hi_base2_b = fwd_z2_r ? last_r.bytes[CNT_W-1:HW] : base2_r.bytes[CNT_W-1:HW];
     lo_sum_p   = {1'b0, lo_base_p} + (HW + 1)'(s2_r.inc_p);
     lo_sum_b   = {1'b0, lo_base_b} + (HW + 1)'(s2_r.inc_b);
-    slo_sum_p  = {1'b0, lo_base_p} + (HW + 1)'(s2_r.sinc_p);
-    slo_sum_b  = {1'b0, lo_base_b} + (HW + 1)'(s2_r.sinc_b);
   end
 
   always_ff @(posedge i_clk) begin
@@ -547,10 +564,9 @@ module ita_obs_cnt_bank
       s3_lo_b_r      <= lo_sum_b[HW-1:0];
       s3_cy_p_r      <= lo_sum_p[HW];
       s3_cy_b_r      <= lo_sum_b[HW];
-      s3_slo_p_r     <= slo_sum_p[HW-1:0];
-      s3_slo_b_r     <= slo_sum_b[HW-1:0];
-      s3_scy_p_r     <= slo_sum_p[HW];
-      s3_scy_b_r     <= slo_sum_b[HW];
+      s3_lob_p_r     <= lo_base_p;
+      s3_lob_b_r     <= lo_base_b;
+      s3_sdef_r      <= s2_r.sdef;
       s3_hi_base_p_r <= hi_base2_p;
       s3_hi_base_b_r <= hi_base2_b;
       fwd_y3_r       <= fwd_y2_r;
@@ -568,8 +584,11 @@ module ita_obs_cnt_bank
     hi_base3_b    = fwd_y3_r ? last_r.bytes[CNT_W-1:HW] : s3_hi_base_b_r;
     s3_val.pkts   = {hi_base3_p + HW'(s3_cy_p_r), s3_lo_p_r};
     s3_val.bytes  = {hi_base3_b + HW'(s3_cy_b_r), s3_lo_b_r};
-    s3_sval.pkts  = {hi_base3_p + HW'(s3_scy_p_r), s3_slo_p_r};
-    s3_sval.bytes = {hi_base3_b + HW'(s3_scy_b_r), s3_slo_b_r};
+    // Snapshot value: an operation that counts an old deferred event adds nothing else (an
+    // event on such an entry is deferred in its place), so its snapshot value is its new
+    // value; any other operation's is its base.
+    s3_sval.pkts  = s3_sdef_r ? s3_val.pkts : {hi_base3_p, s3_lob_p_r};
+    s3_sval.bytes = s3_sdef_r ? s3_val.bytes : {hi_base3_b, s3_lob_b_r};
     s3_wdata      = s3_r.clr ? '0 : s3_val;
     if (!HAS_BYTES) begin
       s3_val.bytes   = '0;
@@ -596,39 +615,29 @@ module ita_obs_cnt_bank
   end
 
   // -----------------------------------------------------------------------------------------
-  // Access result: the live value, or for a snapshot read the value computed in this pass
-  // (entry still pending) or the snapshot RAM word, which the RAM's read register holds in
-  // the done cycle (done_ram_r selects it).
+  // Access result in S3: the live value, or for a snapshot read the value computed in this
+  // pass (entry still pending) or the snapshot RAM word, which the RAM's read register holds
+  // in the done cycle (o_acc_ram). The unit registers the result: one access is in progress
+  // at a time, so one register serves every bank.
   // -----------------------------------------------------------------------------------------
-  logic                    done_r;
-  logic                    done_nxt;
-  logic     [TA_TAG_W-1:0] done_tag_r;
-  logic                    done_ram_r;
-  obs_cnt_t                done_data_r;
-  obs_cnt_t                acc_val;
+  logic done_r;
+  logic done_ram_r;  // the done cycle of a snapshot access served from the snapshot RAM
 
-  assign done_nxt = s3_r.vld && s3_r.acc;
-  assign acc_val  = s3_r.sr ? s3_sval : s3_val;
+  assign o_acc_s3  = s3_r.vld && s3_r.acc;
+  assign o_acc_ram = s3_r.sr && !s3_r.snap;
+  assign o_acc_val = done_ram_r ? obs_cnt_t'(snp_rdata) : (s3_r.sr ? s3_sval : s3_val);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r <= 1'b0;
+      done_r     <= 1'b0;
+      done_ram_r <= 1'b0;
     end else begin
-      done_r <= done_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (done_nxt) begin
-      done_tag_r  <= s3_r.tag;
-      done_ram_r  <= s3_r.sr && !s3_r.snap;
-      done_data_r <= acc_val;
+      done_r     <= o_acc_s3;
+      done_ram_r <= o_acc_s3 && o_acc_ram;
     end
   end
 
   assign o_acc_done = done_r;
-  assign o_acc_tag  = done_tag_r;
-  assign o_acc_data = done_ram_r ? obs_cnt_t'(snp_rdata) : done_data_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions
@@ -636,8 +645,20 @@ module ita_obs_cnt_bank
   // Every event is issued in its cycle or deferred: none is lost.
   a_evt_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      evt_ok |-> (s0 == evt_op) || (defer && def_nxt[AW'(i_evt.idx)]))
+      evt_ok |-> ((s0 == evt_op) && !redefer) || ((defer || redefer) && def_nxt[AW'(i_evt.idx)]))
   else $error("ita_obs_cnt_bank: event lost");
+  // An event replaces only an old deferred event of an entry still pending copy, and the
+  // operation of its cycle is the drain of that deferred event on its entry.
+  a_redefer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      redefer |-> evt_pend && (s0 == evt_op) && s0.def && (s0.pkts == '0) && (s0.bytes == '0))
+  else $error("ita_obs_cnt_bank: old deferred event replaced outside a pending copy");
+  // An operation that counts an old deferred event adds nothing else: its snapshot value is
+  // its new value.
+  a_sdef_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0.vld && s0.def && s0.sdef |-> (s0.pkts == '0) && (s0.bytes == '0))
+  else $error("ita_obs_cnt_bank: an old deferred event counted with an event");
   // A deferral never overwrites a deferred event of the same entry.
   a_defer_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) defer |-> !def_r[AW'(i_evt.idx)])
