@@ -166,18 +166,19 @@ core cycle. The path is therefore sized in two steps:
    than the core clock (390.625 or 200 MHz against 625 MHz), so the FIFO holds at most the
    events of one pointer round trip: 2 synchronizer cycles each way plus the pointer
    registers, at most 7 entries (asserted: an event that finds its FIFO full is an assertion
-   failure, and the sticky loss flag of TBL_ING_PORT stays 0).
+   failure, and the sticky loss flag of TBL_ING_PORT stays 0). The CPU source's FIFO has 4
+   entries: the inject stream is back-pressured while it is full, so none is lost there.
 2. In the core clock, each event is added into a counting slot of its source and reason
-   (``ita_ing_evt``: one slot per source and ingress drop reason, DROP_RUNT,
-   DROP_ING_OVERFLOW, DROP_RX_DISABLED and DROP_INJECT_HEADER, so NS x 4 slots, NS the
-   sources: 36 on Edge-switch, 20 on Lab-min). A round-robin arbiter over the non-empty
-   slots sends one slot per cycle as one bulk event (``cnt_bulk_evt_t``: reason, packets,
-   bytes) and empties it; an event for the slot arriving in that cycle starts the slot
-   again. A non-empty slot is sent within NSLOT - 1 cycles of any other slot's grant, and its
-   source adds at most one event per cycle, so a slot never holds more than NSLOT events:
-   36 (Edge-switch), 20 (Lab-min). The bulk event's packet field is 7 bits (127) and its byte
-   field 21 bits (127 x 16,383), checked at elaboration against NSLOT, and a slot overflow is
-   asserted never to happen.
+   (``ita_ing_evt``: one slot per drop reason that the source can have, DROP_RUNT,
+   DROP_ING_OVERFLOW and DROP_RX_DISABLED for a MAC port, DROP_RUNT and DROP_INJECT_HEADER for
+   the CPU source, so 3 x NPORTS + 2 slots: 26 on Edge-switch, 14 on Lab-min). A round-robin
+   arbiter over the non-empty slots sends one slot per cycle as one bulk event
+   (``cnt_bulk_evt_t``: reason, packets, bytes) and empties it; an event for the slot arriving
+   in that cycle starts the slot again. A non-empty slot is sent within NSLOT - 1 cycles of any
+   other slot's grant, and its source adds at most one event per cycle, so a slot never holds
+   more than NSLOT events: 26 (Edge-switch), 14 (Lab-min). The bulk event's packet field is 7
+   bits (127) and its byte field 21 bits (127 x 16,383), checked at elaboration against NSLOT,
+   and a slot overflow is asserted never to happen.
 
 The ingress drop bank adds the bulk event's packets and bytes in one pass (the increment
 of its pipeline is up to 22 bits), so ingress drops cost one RMW per cycle whatever the drop
@@ -240,9 +241,15 @@ Per entry, each bank keeps a copy-pending flag (flops) and a snapshot RAM of its
 
 Deferred events and the snapshot: an event deferred before or in the snapshot cycle is part
 of the snapshot, one deferred later is not; the flag ``def_old`` marks the first kind until
-the deferred event is counted. The operation that counts an old deferred event therefore
-adds two increments in parallel in S2 and S3: the snapshot value (base plus the old deferred
-event) and the new value (base plus every increment of the operation).
+the deferred event is counted. An old deferred event is always counted alone: an event that
+arrives on an entry holding one takes its place instead of adding to it (the operation of
+that cycle is a drain of the old deferred event, and the event becomes the entry's deferred
+event, newer than the snapshot; it is counted as of its cycle, as every deferred event). So
+the snapshot value of every operation is either its new value (an operation that counts an
+old deferred event, which adds nothing else) or its base (every other operation), and no
+second adder is needed. Only an entry still pending copy can hold an old deferred event (the
+first operation on an entry after a request takes its deferred event along), so this
+happens at most once per entry and request.
 
 Latency histograms and watermarks
 ---------------------------------
@@ -299,14 +306,11 @@ written before the frame is known to match, and the capture buffer decides at th
   ``o_cap_tap`` / ``o_cap_data`` of ``ita_bm``). At each frame's first cell word (registered,
   A1) the capture buffer takes the lowest free *record slot* of its byte RAM, notes it in the
   frame ring (slot half) and writes the frame's first 128 / core-bytes cell words into it
-  (Edge-switch 2, Lab-min 8), one per cycle as they pass. A slot holds 128 bytes.
-* **Early return of a slot.** The frame ring holds every frame, in frame order, from its parse
-  result or its first cell word (whichever comes first) to its join: ``DESC_CREDITS`` = 32
-  entries, since a frame holds a parser credit from its first word to its join (asserted
-  never full). A check pointer visits each frame, one per cycle, as soon as both halves are
-  written: a frame that cannot match (EN 0, STOPPED, or no enabled trigger word whose
-  parse-side bit is set) returns its slot there. A slot is therefore held to the join only by
-  a frame whose parse-side fields match an enabled word.
+  (Edge-switch 2, Lab-min 8), one per cycle as they pass. A slot holds 128 bytes. Every
+  frame takes a slot, whether it can match or not, and holds it to its join.
+* **Frame ring.** The frame ring holds every frame, in frame order, from its parse result or
+  its first cell word (whichever comes first) to its join: ``DESC_CREDITS`` = 32 entries,
+  since a frame holds a parser credit from its first word to its join (asserted never full).
 * **Decision match at the join.** The tap also shows each join of the buffer manager (the
   cycle in which a frame record and its descriptor leave their FIFOs, in frame order) with
   the descriptor, the counted length and the frame's error and exhaustion marks. One cycle
@@ -315,25 +319,29 @@ written before the frame is known to match, and the capture buffer decides at th
   equal the descriptor's); the decision fields are compared, and the frame is committed or
   its slot (if it still has one) returned.
 
-Slots are *indirect*: the byte RAM has ``CFG.CAPTURE`` + ``S`` slots, ``S`` the spare slots
-(Edge-switch 32, Lab-min 8), and a map gives each entry its slot. A commit writes the entry's
-metadata, points the entry at the frame's slot and returns the slot the entry held before; a
-frame that does not match returns its own slot at the check or at J1. So the bytes of a frame
-that does not match are written only into a spare slot, which is reused, and never into an
-entry. Up to two slots return in one cycle (one at the check, one at J1) and one is taken;
-the free spare slots are a vector of flags, the lowest free one taken first.
+Slots are *indirect*: the byte RAM has ``CFG.CAPTURE`` + ``S`` slots, ``S`` the spare slots,
+and a map gives each entry its slot. A commit writes the entry's metadata, points the entry
+at the frame's slot and returns the slot the entry held before; a frame that does not match
+returns its own slot at J1. So the bytes of a frame that does not match are written only
+into a spare slot, which is reused, and never into an entry. One slot returns per cycle (at
+J1) and one is taken; the free spare slots are a vector of flags, the lowest free one taken
+first.
 
-A frame holds a slot from its first cell word to its check (about the parse latency, at most
-14 cycles on Lab-min, chapter "Header parser", plus 3), and to its join only when its
-parse-side fields match. On Edge-switch ``S`` = ``DESC_CREDITS``, so every frame in flight
-has a slot. On Lab-min ``S`` = 8: a frame takes at least four cell words, so about 4 frames
-are between their first word and their check, and the other slots serve frames whose
-parse-side fields match, up to their joins (derived here, not measured). A matching frame
-that found no free slot is counted in NOREC_SLOT (status below); that needs more than about
-4 such frames waiting for their joins at once, as when the join waits (chapter "Buffer
-manager", join) and most frames match (a trigger with few fields).
-If EN, WORD_EN or a parse-side trigger field changes while frames are in flight, a frame
-checked under the old values can match at the join without its slot (NOREC_SLOT).
+How many spare slots. A frame holds a slot from its first cell word to its join. Every such
+frame is in the frame ring, and the ring holds at most ``DESC_CREDITS`` frames: a frame holds
+a parser credit from its first word on the core bus (before its first cell word) to its
+join, where the buffer manager returns the credit (chapter "Buffer manager", join). So when a
+frame's first cell word takes a slot, at most ``DESC_CREDITS`` - 1 other frames hold one
+(asserted at every first cell word: the ring is not full). With ``S`` = ``DESC_CREDITS`` =
+32 spare slots in both configurations, a free slot is always there, every frame has its
+bytes in a slot at its join, and a matching frame is always recorded (unless STOPPED). The
+bound counts frames, not cycles: how long the join waits (the replicator's frame FIFO, the
+walk queue, chapter "Buffer manager") does not matter, since a waiting join holds the
+credits of the frames behind it and the parser issues no result without a credit. NOREC_SLOT
+(status below) is kept and can only stay 0 (asserted: a frame's first cell word finds a free
+slot, every joined frame has its slot, no matching frame lacks one). A change of EN, WORD_EN
+or a trigger word while frames are in flight changes which words match (below), never
+whether a frame has its slot.
 
 Trigger
 ~~~~~~~
@@ -424,10 +432,11 @@ Entry        Bits    Access Meaning
              63:32   R      WRITTEN: records written since the last CLEAR, modulo 2^32
              95:64   R      MATCHED: frames matched since the last CLEAR, modulo 2^32
              111:96  R      NOREC_FULL: matched while STOPPED (saturates at 0xFFFF)
-             127:112 R      NOREC_SLOT: matched without a slot (saturates at 0xFFFF)
+             127:112 R      NOREC_SLOT: matched without a slot (saturates at 0xFFFF);
+                            always 0, every frame has a slot ("How many spare slots")
 2 CAPS       15:0    R      ``CFG.CAPTURE``
              19:16   R      trigger words
-             31:24   R      spare slots ``S``
+             31:24   R      spare slots ``S`` (``DESC_CREDITS``, 32)
 16 + 8w + p  127:0   R/W    trigger word w, part p: 0 value of the small fields, 1 their
                             mask, 2 MAC value, 3 MAC mask, 4 IP_SRC value, 5 IP_SRC mask,
                             6 IP_DST value, 7 IP_DST mask (w below the trigger words)
@@ -459,11 +468,12 @@ While ARMED, each frame at J1 is evaluated: a matching frame increments MATCHED 
 SEQ of the old count; it is written to entry WPTR, and WPTR and WRITTEN advance (WPTR from
 ``CFG.CAPTURE`` - 1 to 0). In one-shot mode the commit that writes the last entry sets
 STOPPED; later matching frames count in NOREC_FULL. In wrap mode that commit sets WRAPPED and
-recording goes on over the oldest entries. A matching frame without a slot counts in
-NOREC_SLOT and is not written. While EN is 0 no frame is evaluated or counted. To re-arm after
-a one-shot capture, write CTRL with EN 1 and CLEAR 1. Changing the trigger words while armed
-takes effect from the next frame at P1 and the next join; a frame in between may be evaluated
-with the old parse-side and the new decision-side values.
+recording goes on over the oldest entries. A matching frame without a slot would count in
+NOREC_SLOT and not be written; the spare slots rule that out. While EN is 0 no frame is
+evaluated or counted. To re-arm after a one-shot capture, write CTRL with EN 1 and CLEAR 1.
+Changing the trigger words while armed takes effect from the next frame at P1 and the next
+join; a frame in between may be evaluated with the old parse-side and the new decision-side
+values.
 
 Counter freeze
 ~~~~~~~~~~~~~~
@@ -489,10 +499,9 @@ Latency and rates
 ~~~~~~~~~~~~~~~~~
 
 * Parse result to the frame ring's field half: 2 cycles (P1 compare, P2 write); first cell
-  word to the slot half: 1 cycle (A1); the check follows in the cycle after both halves are
-  written, or later while earlier frames wait for theirs (one check per cycle). Join to
-  commit: 1 cycle (J1); the entry reads as written from the cycle after J1.
-* Rates: one parse result, one cell word, one check and one join per cycle; back-to-back
+  word to the slot half: 1 cycle (A1). Join to commit: 1 cycle (J1); the entry reads as
+  written from the cycle after J1.
+* Rates: one parse result, one cell word and one join per cycle; back-to-back
   frames of any length are evaluated and recorded, one commit per cycle. The byte RAM takes
   one write per cycle (the cell word); its read port and the metadata RAM's read port serve
   only table access.
@@ -506,13 +515,13 @@ RAMs and registers
 ============== ============================== ========================== ===================
 Array          Edge-switch                    Lab-min                    Wrapper
 ============== ============================== ========================== ===================
-record bytes   512 x 576 (288 slots x 2)      128 x 192 (24 slots x 8)   ``ita_ram_1r1w``
+record bytes   512 x 576 (288 slots x 2)      128 x 384 (48 slots x 8)   ``ita_ram_1r1w``
 metadata       128 x 256                      128 x 16                   ``ita_ram_1r1w``
-free slots     288 flags                      24 flags                   registers
-entry map      256 x 9 flops                  16 x 5 flops               registers
+free slots     288 flags                      48 flags                   registers
+entry map      256 x 9 flops                  16 x 6 flops               registers
 VALID          256 flops                      16 flops                   registers
 trigger words  4 x 2 x 446 flops              2 x 2 x 446 flops          registers
-frame ring     32 x 26 flops                  32 x 20 flops              registers
+frame ring     32 x 26 flops                  32 x 21 flops              registers
 ============== ============================== ========================== ===================
 
 Assertions
@@ -520,13 +529,14 @@ Assertions
 
 The frame ring never overflows at a parse result or a first cell word; at every join the ring
 holds both halves of the frame and its port and timestamp bits equal the descriptor's
-(alignment); the check pointer stays between the head and both write pointers; a commit only
-for a frame with a slot, to an entry in range; the write pointer moves on after each commit,
-and before wrap mode has wrapped no entry is written twice (WRITTEN equals WPTR at each
-commit); no commit while STOPPED; two slots returned in one cycle differ and neither is free;
-free spare slots plus slots held by frames in the ring equal ``S`` (no slot lost or
-duplicated); the response bus is zero outside a response; a joined descriptor's action is an
-``action_e`` value and its port, timestamp and length are known.
+(alignment); a frame's first cell word finds a free slot, every joined frame has its slot,
+and a matching frame is never without one (NOREC_SLOT stays 0); a commit only for a frame
+with a slot, to an entry in range; the write pointer moves on after each commit, and before
+wrap mode has wrapped no entry is written twice (WRITTEN equals WPTR at each commit); no
+commit while STOPPED; a slot returned is not free; free spare slots plus slots held by
+frames in the ring equal ``S`` (no slot lost or duplicated); the response bus is zero
+outside a response; a joined descriptor's action is an ``action_e`` value and its port,
+timestamp and length are known.
 
 Modules
 -------
@@ -534,8 +544,9 @@ Modules
 ================= =========================================================================
 Module            Function
 ================= =========================================================================
-ita_obs           request decode, access control, result sum, answer, init sweep, snapshot
-                  request, banks, histogram front end, watermarks, control table
+ita_obs           request decode, access control, the banks' result registers and their
+                  sum, answer, init sweep, snapshot request, banks, histogram front end,
+                  watermarks, control table
 ita_obs_cnt_bank  one bank: RAM, slot selection, deferred events, update pipeline with
                   forwarding, snapshot flags, snapshot RAM and background copy
 ita_obs_hist      latency and bin of each dequeue (H1 to H3)
@@ -547,9 +558,9 @@ ita_obs_cap       capture buffer: control, status and trigger registers, commit 
                   freeze request, interrupt, its three tables
 ita_obs_cap_match capture trigger: parse-side compare (P1), join register, decision-side
                   compare (J1)
-ita_obs_cap_store capture records: frame ring and its check, free spare slots, entry map,
+ita_obs_cap_store capture records: frame ring, free spare slots, entry map,
                   VALID bits, byte and metadata RAMs and their reads
-ita_obs_trace     packet tracer: stage FIFOs, merge, record RAM, its two tables (chapter
+ita_obs_trace     packet tracer: input register, record RAM in sixteen banks, its tables (chapter
                   "Packet tracer")
 ita_ing_evt       (ING) counting slots of the ingress drops and their bulk-event merge
 ================= =========================================================================
@@ -598,24 +609,38 @@ Stage Work
 S0    slot selection (access, event, drain of a deferred event, or background copy) and
       RAM read issue; copy-pending and old-deferred flags looked up
 S1    RAM data; forwarding of the entry written in the previous cycle; increments: the
-      event's packets and bytes plus the entry's deferred event if the operation takes it,
-      and the snapshot increment (the deferred event only if it is old)
-S2    low 32-bit halves of the new value and of the snapshot value, carries registered
+      event's packets and bytes plus the entry's deferred event if the operation takes it
+S2    low 32-bit halves of the new value, carries registered; the low halves of the base
+      registered beside them (the snapshot value)
 S3    high 32-bit halves + carry; write back (zero for a clear); snapshot RAM write of an
-      entry copied; access result registered, or the snapshot RAM read of a snapshot access
-      of an entry no longer flagged (the RAM's read register holds the result)
+      entry copied (the new value after an old deferred event, else the base); the access
+      result goes to the unit's operand register, or for a snapshot access of an entry no
+      longer flagged the snapshot RAM is read (its read register holds the result in the
+      next cycle)
 ===== ===================================================================================
 
 Access latency without events, in core cycles from the request pulse (cycle 0): cycle 1 the
-bank issues the access (S0), cycles 2 to 4 S1 to S3, cycle 5 the bank's result register,
-cycle 6 the engine has collected every bank's result, cycle 7 the low halves of the sum, cycle
-8 the answer on ``o_ta_rsp``. Snapshot reads take the same path and time. An error answer,
-is on ``o_ta_rsp`` in cycle 1; every answer of TBL_OBS_WM and TBL_OBS_CTRL in cycle 2.
+bank issues the access (S0), cycles 2 to 4 S1 to S3, cycle 5 the unit's operand registers
+hold the banks' S3 values (the snapshot RAM word of a snapshot access of a copied entry is
+on the bank's output in cycle 5 and replaces the value for cycle 6), cycle 6 the engine has
+collected every bank's result, cycle 7 the low halves of the sum, cycle 8 the answer on
+``o_ta_rsp``. The banks have no result register of their own: one access is in progress at
+a time and every bank of it issues in the same cycle, so the unit follows that cycle and
+takes the values itself (one operand register for the ingress drop bank or the single bank,
+one for the pipeline drop bank). Snapshot reads take the same path and time. An error
+answer is on ``o_ta_rsp`` in cycle 1; every answer of TBL_OBS_WM and TBL_OBS_CTRL in
+cycle 2.
 
 Access latency under events, any event rate up to one per cycle on every source: an access
-issues at the latest in cycle 17 + V and is answered at the latest in cycle 24 + V, where V is
-the number of deferred events in its bank, or in its two banks for the drop-reason table, when
-it claims. V is at most the bank depth:
+issues at the latest in cycle 17 + V + O and is answered at the latest in cycle 24 + V + O,
+where V is the number of deferred events in its bank (or in its two banks for the
+drop-reason table) when it claims, and O the number of those that are older than a snapshot
+request: each such entry can refuse the claim twice, once when its old deferred event is
+replaced by the event of that cycle and once when that event is taken along. O is 0 without
+snapshot requests and at most V when the claim starts; a snapshot request while the access
+waits can make the remaining deferred events old again and adds at most V (a write of
+TBL_OBS_CTRL replaces the access, so only ``i_snap_req`` and the capture buffer's freeze can
+fall there). V is at most the bank depth; the figures for O = 0:
 
 ==================== ====================== ======================
 Table                Edge-switch            Lab-min
@@ -629,15 +654,21 @@ TBL_OBS_EM_CNT       24 + 8 = 32 cycles     24 + 8 = 32 cycles
 TBL_OBS_HIST         24 + 576 = 600 cycles  24 + 160 = 184 cycles
 ==================== ====================== ======================
 
-Every figure is below the default TA_TIMEOUT (4,096 cycles). The background copy uses only
-cycles with neither event, access nor drain, so it does not change these bounds.
+With O = V the figures grow by V (TBL_OBS_HIST: 24 + 2 x 576 = 1,176 cycles on
+Edge-switch, 344 on Lab-min). Every figure is below the default TA_TIMEOUT (4,096 cycles). The
+background copy uses only cycles with neither event, access nor drain, so it does not change
+these bounds.
 
 RAMs
 ----
 
 Per bank one ``ita_ram_1r1w`` for the counters, one for the snapshot (same width and depth)
-and one for the deferred events' packets and bytes, beside three flags per entry in flops
-(deferred, old deferred, copy pending):
+and one for the deferred events, beside three flags per entry in flops (deferred, old
+deferred, copy pending). The deferred-event store keeps what an event of the bank can carry:
+the bytes (``LEN_W`` bits, 14) where the bank counts bytes and the packets only in the
+ingress drop bank (7 + 21 bits); every other event is one packet, and the maintenance and
+histogram banks, whose events are one packet without bytes, have no store (the flag is the
+deferred event):
 
 =============== ======================= ======================= ========================
 Bank            Edge-switch (W x D)     Lab-min (W x D)         Access rate
@@ -675,7 +706,11 @@ Hazards and how they are resolved
   event, and that event is deferred into the bank's per-entry deferred store; every later
   operation on that entry takes it along, a drain counts it alone in a cycle with nothing
   else. A cycle whose event finds its entry flagged is never claimed, so an entry never holds
-  two deferred events and an access waits at most V cycles after it claims.
+  two deferred events and an access waits at most V + O cycles after it claims (above).
+* An event on an entry whose deferred event is older than the snapshot: the deferred event
+  is drained in that cycle and the event is written into the store in its place. The store
+  is read (the old event, for the drain) and written (the new one) at the same address in
+  that cycle; the RAM returns the old word.
 * Snapshot and in-flight operations: operations issued up to the snapshot cycle are in the
   pipeline's forwarding, so the first later operation on an entry sees them in its base.
 * Snapshot and deferred events: ``def_old`` (above); a deferral in the snapshot cycle itself
@@ -685,8 +720,9 @@ Hazards and how they are resolved
   snapshot word (its entry is no longer flagged), so the word read is never one written in
   the cycle of the read: no forwarding.
 * Two drop sources in one cycle: separate banks, summed at read.
-* A new request while one is in progress replaces it; results of the old one carry the old
-  tag and are not collected.
+* A new request while one is in progress replaces it; the unit follows only the issue of the
+  access in progress (a new request, an error answer or a fixed-latency answer clears it), so
+  results of the old one are not collected.
 * Power-up: the RAM enables are gated by the reset.
 
 Assertions
@@ -694,12 +730,15 @@ Assertions
 
 * ``ita_obs_cnt_bank``: every counted event is issued in its cycle or deferred; a deferral
   never overwrites a deferred event; every operation on a flagged entry takes its deferred
-  event; only an access defers an event; every operation on a copy-pending entry copies it;
+  event; only an access defers an event; an event replaces only the old deferred event of an
+  entry pending copy, with the drain of that event in its cycle; an operation that counts an
+  old deferred event adds nothing else; every operation on a copy-pending entry copies it;
   event, access, drain and copy indices are in range; nothing happens during the init
   sweep; an access issues only when the bank is ready.
-* ``ita_obs``: pending and collected banks are within the banks of the access; both drop
-  banks issue an access in the same cycle; the response bus is zero outside a response; a
-  request is a one-cycle pulse.
+* ``ita_obs``: pending banks are within the banks of the access; both drop banks issue an
+  access in the same cycle; every bank of the access is in S3 and done in the cycles the
+  unit expects; an access issues once; results are collected only after every bank has
+  issued; the response bus is zero outside a response; a request is a one-cycle pulse.
 * ``ita_ing_evt``: no counting slot overflows; every event popped is counted in a slot; the
   bulk event's packet count is not zero; the reason is an ingress reason.
 * ``ita_ing_port``: no drop event finds its FIFO full.
@@ -707,28 +746,23 @@ Assertions
 Known limitations
 -----------------
 
-* Access latency under load: bounded, up to 24 + V cycles rather than 8.
+* Access latency under load: bounded, up to 24 + V + O cycles rather than 8.
 * The shared ``drop_core`` path makes PED's transmit-disabled drop wait up to about 14,100
   cycles on Edge-switch under a sustained BM drop storm (bounded, no loss). Giving PED's drops
   their own event class and bank removes the wait; that needs a change of ``evt_bus_t`` and of
   the BM and PED units.
 * A snapshot costs one snapshot RAM per bank and the flags; COPY_BUSY can stay 1 under a
   full-rate event stream on a bank (reads are correct meanwhile).
-* The deferred-event stores, the flag look-ups in S0 and the parallel snapshot adds in S2
-  have not been synthesized or timed.
+* The deferred-event stores and the flag look-ups in S0 have been synthesized with the unit
+  (Lab-min, chapter "Implementation: synthesis, timing and layout") but not timed.
 * An event with an index outside its bank is not counted (asserted, never expected).
 * Counter width: 64 bits; they wrap after 2^64.
-* Capture buffer: on Lab-min, a matching frame that finds none of the 8 spare slots free is
-  not recorded; it is counted in NOREC_SLOT. Slots are held to the join only by frames whose
-  parse-side fields match, so this needs many such frames waiting for a join that waits
-  (a trigger with few fields, replicator back-pressure). On Edge-switch the 32 spare slots
-  cover every frame that can be in flight. A change of EN, WORD_EN or a parse-side trigger
-  field while frames are in flight can also leave a matching frame without its slot.
 * Capture buffer: the drop reason of the trigger and record is the one known at BM's join;
   a frame dropped later (admission, no descriptor, replicator) matches DROP_NONE.
-* Capture buffer: the spare slots cost byte RAM (Lab-min 24 slots for 16 entries, Edge-switch
+* Capture buffer: the spare slots cost byte RAM (Lab-min 48 slots for 16 entries, Edge-switch
   288 for 256): the bytes must be written before the frame is known to match, because a short
-  frame's words pass BM before its descriptor.
+  frame's words pass BM before its descriptor, and every frame in flight keeps its slot to
+  its join so that a matching frame always has one.
 * Capture buffer: the trigger compares (P1, up to 404 masked bits per word in one cycle) and
   the J1 commit path have not been synthesized or timed.
 * The packet tracer is described in its own chapter.
@@ -792,35 +826,49 @@ On the RTL of this chapter (Verilator 5.052, random initial state, assertions on
 * Not run: formal proofs, coverage, synthesis and timing of the new logic (the second adder
   pair in S2, the flag look-ups in S0, the 36-input arbiter of the ingress counting slots).
 
-Capture buffer, what was run (Verilator 5.052, assertions on):
+Counter banks as described now (the banks' results taken by the unit's operand registers,
+no access tag in the banks, deferred-event stores of the bank's event width, an old deferred
+event drained alone and replaced by the event of its cycle), what was run on this RTL
+(Verilator 5.052, random initial state, assertions on):
 
-* Lint: Verilator ``--lint-only -Wall`` with ``lint/verilator.vlt`` and slang on
-  ``ita_esw_edge`` and ``ita_esw_lab``: clean; Verible's format check on the capture files
-  (``ita_obs_cap*.sv``, ``ita_obs_pkg.sv``): clean. ``make elab`` (both configurations):
-  passes.
-* The unit bench (``make test TB=obs``, both configurations): every run passes, among them
-  its capture runs ``cap`` and ``cap2``, written from this section, with the bench's own
-  model (their header lists what they do not cover: frames without a free slot,
-  trigger changes while frames are in flight, MATCHED after STOPPED).
-* Top-level runs with the capture buffer in the design: Lab-min ``random_unicast``,
-  ``counters``, ``routed``, ``mc_random`` and Edge-switch ``random_unicast`` and
-  ``counters`` (``make test TB=top``, those runs): pass. No top-level test arms the capture buffer yet, so these show
-  only that the capture buffer and its tap change nothing else. The first Edge-switch run
-  found a power-up defect, since fixed: the record RAMs' enables were not gated by the reset,
-  and a random initial register value gave a read address out of range in the first cycle
-  (the RAM wrapper's assertion).
-* A development bench of ``ita_obs_cap`` alone (outside the project, not in the test suite):
-  synthetic frames with random lengths and fields, their parse results, cell words and joins
-  in frame order, four trigger words over every field kind and a mask-zero word, one-shot
-  and wrap, joins delayed up to 60 cycles so that more frames are in flight than spare slots;
-  checked against its own model: MATCHED, WRITTEN + NOREC_FULL + NOREC_SLOT = MATCHED, every
-  entry's metadata and bytes by its SEQ, the entry order of one-shot and wrap mode, the cycle
-  of the freeze request, CLEAR; both configurations, seeds 1 to 5, 80 runs, no error. Three faults
-  planted one at a time in copies of the RTL (deliberate test faults: the old slot of a
-  commit not returned, VALID ignored at a read, the STOPPED condition removed from the
-  commit) were each found: the first by the bytes, the second by a read after CLEAR, the
-  third by an assertion (``a_no_commit_stopped``) in 12 of 24 runs (seeds 1 to 6; the slot of
-  a frame checked after STOPPED is returned early, so only frames in flight at the stop reach
-  the commit).
-* Not run: synthesis and timing of the capture logic, coverage, formal proofs, the other
-  Edge-switch top-level runs.
+* Lint: ``make lint`` (Verilator ``-Wall`` and slang on both configurations, Verible's format
+  check): clean for ``rtl/obs``; ``make elab`` (both configurations): passes.
+* The unit bench (``make test TB=obs``, both configurations): 38 of 38 runs pass, among them
+  ``snapshot`` and ``snapshot2``, whose reads of entries that may hold a deferred event older
+  than the snapshot now go through the replacement of that event, and ``deferred``,
+  ``deferred2`` and ``worst_latency`` (exact issue cycles and the 24 + V bound, without
+  snapshot requests). No bench run measures the 24 + V + O bound with old deferred events;
+  it rests on the reasoning under "Access latency under events".
+* Top-level runs of Lab-min ``counters``, ``driver``, ``interrupts`` and ``random_unicast``
+  (``make test TB=top CFG=lab``, those runs): pass. The other top-level runs and the
+  Edge-switch top level were not run on this RTL.
+* Synthesis of the unit in Lab-min: chapter "Implementation: synthesis, timing and layout".
+  Timing was not run.
+
+Capture buffer, what was run on the RTL of this section (every frame keeps its slot to its
+join, 32 spare slots in both configurations; Verilator 5.052, assertions on):
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible's format check) and ``make elab`` (both
+  configurations): clean.
+* The unit bench (``make test TB=obs``, both configurations): its 38 runs pass, among them
+  the capture runs ``cap`` and ``cap2``, written from this section with the bench's own model;
+  they now hold 30 matching frames between first word and join (every word and parse result
+  before the first join) and require NOREC_SLOT 0 and every entry exact (their header lists
+  what they do not cover: trigger changes while frames are in flight, MATCHED after
+  STOPPED).
+* A fault planted in a copy of the RTL (a deliberate test fault: a commit returns the
+  committed frame's slot in place of the entry's old one) failed ``cap`` (Lab-min, seed 71)
+  on the record bytes.
+* Top level (``make test TB=top``): Lab-min ``capture`` (222 entries compared with the
+  model), ``counters``, ``interrupts``, ``driver`` and ``trace`` pass; Edge-switch
+  ``capture`` (1,232 entries compared, NOREC_SLOT 0 in every round) and ``trace`` pass.
+  ``cap_join`` (written from this section by the test owner, seed 127), Lab-min: short
+  frames at line rate, most to a group over the whole replication list, so that the join
+  waits and up to 32 frames are parsed and not joined; every frame matching, one-shot and
+  wrap rounds and a trigger change in flight: NOREC_SLOT 0 in every round, 48 entries
+  checked against the model: passes; Edge-switch ``cap_join`` (768 entries checked, up to 32
+  frames parsed and not joined, NOREC_SLOT 0): passes.
+* An earlier form of the capture buffer (eight spare slots on Lab-min, slots returned early
+  at a check after the parse result) was run on a development bench outside the project; that
+  bench was not run on this form.
+* Not run: timing of the capture logic at 625 MHz, coverage, formal proofs.

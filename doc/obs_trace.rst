@@ -144,14 +144,18 @@ that FIFO fills), so no ING record is lost.
 Record RAM and its layout
 -------------------------
 
-The tracer takes the eleven taps into eleven stage FIFOs (four entries each, in flops), and
-a round-robin merge writes up to two records per cycle from the non-empty FIFOs into the
-record RAM: two ``ita_ram_1r1w`` banks of ``CFG.TRACE_RECORDS`` / 2 words of 117 bits, one for
-the even and one for the odd slots, so that the two records of a cycle go to two consecutive
-slots in one cycle. The first arbiter serves every non-empty FIFO in turn, the second one
-the FIFOs the first did not grant; the record of the first arbiter takes the lower slot. Each record is stamped, when it
-reaches the tracer (the cycle after its stage's event), with the control unit's timestamp
-``ts_t``. A record read by table access (TBL_OBS_TRC_REC) is one 128-bit word:
+The tracer takes every record the taps offer in a cycle (at most eleven, one per tap) into
+its input register (R1), stamped with the control unit's timestamp ``ts_t`` of that cycle
+(the cycle after its stage's event: the record *reaches the tracer*). In the next cycle (W)
+the records of that cycle take consecutive slots from the write pointer WPTR, in stage
+order (the lowest stage number first), and all of them are written into the record RAM in
+that same cycle. The record RAM is sixteen ``ita_ram_1r1w`` banks of ``CFG.TRACE_RECORDS`` /
+16 words of 117 bits (Edge-switch 32 words, Lab-min 4), slot bits 3:0 selecting the bank:
+the at most eleven consecutive slots of one cycle fall into eleven different banks, so every
+bank takes at most one record per cycle. Sixteen is the smallest power of two that is at
+least the number of taps; ``CFG.TRACE_RECORDS`` must be a power of two of at least 32
+(checked at elaboration). A record read by table access (TBL_OBS_TRC_REC) is one 128-bit
+word:
 
 ========== =========== ==================================================================
 Data bits  Field       Meaning
@@ -167,35 +171,46 @@ Data bits  Field       Meaning
 
 Slots are written in order from slot 0 (the write pointer WPTR).
 
-Ordering. Records are in the RAM in the order of the merge, which is not the order of the
-events: records of different stages that arrive within a few cycles may be written in any
-order among them. Software orders records by TS; the records of one frame or one copy are in
-pipeline order when sorted by STAGE (the stage numbers follow the pipeline), which is the
-rule to use within one trace id. Along one frame or copy the TS values do not decrease with
-the stage number (each stage's record is made when its decision is taken, and the MCR record
-of a copy one cycle before the copy's ENQ record); records of the resolver's stages (EM, LPM,
-RSV) are made at the resolver's own stages. Two records of one stage are in TS order, and two
-records of one stage arriving in the same cycle cannot exist (one record per tap per cycle).
+No record waits. Every tap delivers at most one record per cycle, R1 holds one per tap,
+and R1 is written out completely in the next cycle, whatever the taps delivered in the
+cycles before; so no record is ever lost for lack of room, at any rate of traced frames and
+for any number of copies of a frame. LOST_BUSY (records lost for lack of room) stays in
+STATUS for software and always reads 0. No traced frame is held or delayed for the
+tracer: the tracer does not admit traced frames, and no unit waits for it.
+
+Why not a hold of traced frames with small per-stage FIFOs: the copy stages (MCR, ENQ, DEQ,
+EDIT, TX) leave one record per copy, and the largest number of copies of one frame is the
+replication list's length plus the mirror and CPU copies, up to ``CFG.REP_ENTRIES`` + 2
+(Edge-switch 4,098, Lab-min 34). A tracer that admits a traced frame only when its stage
+FIFOs can take every record the frame can still leave would need FIFOs of that many entries
+at each of the five copy stages, and would make the next traced frame wait while copies sit
+in a paused queue. Writing each cycle's records in that cycle needs neither.
+
+Ordering. Records are in the RAM in the order they reached the tracer: by TS, and records
+with the same TS in stage order. So slot order is TS order (wrap mode: from WPTR, the oldest
+slot, round to WPTR - 1). The records of one frame or one copy are in pipeline order when
+sorted by STAGE (the stage numbers follow the pipeline), which is the rule to use within
+one trace id. Along one frame or copy the TS values do not decrease with the stage number
+(each stage's record is made when its decision is taken, and the MCR record of a copy one
+cycle before the copy's ENQ record); records of the resolver's stages (EM, LPM, RSV) are made
+at the resolver's own stages. Two records of one stage are in TS order, and two records of
+one stage arriving in the same cycle cannot exist (one record per tap per cycle).
 
 Modes, full and lost records
 ----------------------------
 
 * Stop (WRAP 0, the reset value): once every slot is written, further records are not
-  written; each is counted in LOST_FULL and FULL is set, until a clear. When two records are
-  merged in the cycle that fills the last slot, the second one is counted in LOST_FULL.
+  written; each is counted in LOST_FULL and FULL is set, until a clear. When several
+  records reach the tracer in the cycle that fills the last slot, those whose slots would be
+  past it (the higher stage numbers) are counted in LOST_FULL.
 * Wrap (WRAP 1): after the last slot the pointer returns to slot 0 and the oldest records are
   overwritten; WRAPPED is set; no record is lost for lack of space.
-* A record that finds its stage FIFO full (the taps together delivered more than two records
-  per cycle for long enough to fill the stage's four entries) is not written and is counted
-  in LOST_BUSY. A traced frame flooded to the eight ports of Edge-switch makes its
-  replicator and enqueue records at one per cycle each, two per cycle together; the merge of
-  two per cycle is sized for that. It is counted, never lost silently; the tracer's assertions check that every
-  record taken from a tap is written to the RAM or counted in LOST_FULL or LOST_BUSY.
+* LOST_BUSY is always 0 (above, "No record waits"). The tracer's assertions check that every
+  record taken from a tap is written to the RAM, counted in LOST_FULL, or in R1.
 * While EN is 0 the taps are ignored: nothing is written or counted.
-* A clear (CTRL write with CLR set) sets WPTR, WRITTEN, COMPLETE, LOST_FULL, LOST_BUSY, FULL
-  and WRAPPED to zero and marks every slot unwritten (VALID 0); records still in the stage
-  FIFOs at the clear are written after it. The RAM itself is not swept: VALID is derived
-  from WPTR and WRAPPED.
+* A clear (CTRL write with CLR set) sets WPTR, WRITTEN, COMPLETE, LOST_FULL, FULL and WRAPPED
+  to zero and marks every slot unwritten (VALID 0); records in R1 at the clear are written
+  after it, from slot 0. The RAM itself is not swept: VALID is derived from WPTR and WRAPPED.
 
 Tables
 ------
@@ -216,9 +231,10 @@ Entry    Bits     Access  Meaning
          63:32    R       WRITTEN: records written since the last clear (saturating)
          95:64    R       LOST_FULL: records lost in stop mode with every slot written
                           (saturating)
-         127:96   R       LOST_BUSY: records lost to a full stage FIFO (saturating)
+         127:96   R       LOST_BUSY: always 0 (no record waits for room, "Record RAM
+                          and its layout")
 2 COUNT  31:0     R       COMPLETE: records with LAST taken since the last clear (written or
-                          lost; saturating)
+                          lost in LOST_FULL; saturating)
 3        127:0    R       zero
 ======== ======== ======= ===================================================================
 
@@ -231,22 +247,22 @@ record word above.
 
 Latency: every answer of both tables, error answers included, is on ``o_ta_rsp`` of OBS in
 cycle 3 (request pulse in cycle 0); a write of CTRL takes effect in cycle 1 (a clear then
-applies to the records merged from cycle 1 on). The record RAM has a read port of its own for
-the table access, so an access never waits for the merge and never stalls it. A read sees
-every record written up to the cycle of its request; a slot written later reads as it was
-(VALID 0 in stop mode, the older record in wrap mode). STATUS and COUNT are sampled in
-cycle 1.
+applies to the records written from cycle 1 on). The record RAM has a read port of its own
+for the table access, so an access never waits for a record write and never stalls one. A
+read sees every record written up to the cycle of its request; a slot written later reads
+as it was (VALID 0 in stop mode, the older record in wrap mode). STATUS and COUNT are
+sampled in cycle 1.
 
 Interrupt
 ---------
 
 IRQ_OBS_TRACE (``irq_bit_e`` bit 13) pulses for one cycle for each record with LAST that the
-merge takes, in the cycle after its RAM write (or after it was counted in LOST_FULL); when
-both records of a cycle have LAST, the second pulse follows one cycle later (a count of due
-pulses, 8 bits, asserted never to fill). A trace is complete in the RAM when its interrupt is
-seen unless LOST_FULL or LOST_BUSY moved. A record with LAST lost to a
-full stage FIFO raises no interrupt (LOST_BUSY counts it). COMPLETE counts the records with
-LAST that the merge took, which is the number of pulses.
+tracer takes, in the cycle after its RAM write (or after it was counted in LOST_FULL); when
+several records of one cycle have LAST, the further pulses follow one per cycle (a count of
+due pulses, 16 bits, asserted never to fill; it fills only if records with LAST reach the
+tracer at more than one per cycle on average for tens of thousands of cycles). A trace is
+complete in the RAM when its interrupt is seen unless LOST_FULL moved. COMPLETE counts the
+records with LAST that the tracer took, which is the number of pulses.
 
 Interfaces
 ----------
@@ -270,19 +286,19 @@ drives ``trc`` and brings the pulse to the control unit's interrupt events.
 Assertions
 ----------
 
-* No read of an empty stage FIFO (a record that finds its FIFO full is refused by the FIFO
-  and counted in LOST_BUSY; the conservation check below catches one that is not).
-* The merge's two grants are one-hot, never the same FIFO, the first whenever a FIFO holds
-  a record, the second whenever two do; the second merge register holds a record only with
-  the first; every record written goes to exactly one bank.
+* Each bank takes at most one record per cycle; the record of each tap that is written goes
+  to the bank and word of its slot; the bank writes of a cycle equal the records written;
+  the record count of R1 equals its records.
 * Conservation, counted in the simulation apart from the status counters: records taken
-  from the taps = records written + records lost + records in the stage FIFOs and the merge
-  register; and WRITTEN, LOST_FULL + LOST_BUSY equal those counts (while no counter can
-  have saturated; a clear restarts both).
+  from the taps = records written + records counted in LOST_FULL + records in R1; and
+  WRITTEN and LOST_FULL equal those counts (while no counter can have saturated; a clear
+  restarts both). This is the check that no record is lost unaccounted, so that LOST_BUSY
+  reading 0 is right.
 * Stop mode never writes past the last slot; the write pointer stays below
-  ``CFG.TRACE_RECORDS``.
-* A stage's record type fits 64 bits, and the record word's fields fit 128 bits
-  (elaboration).
+  ``CFG.TRACE_RECORDS``, and is 0 while FULL.
+* The count of due interrupt pulses never fills.
+* A stage's record type fits 64 bits, the record word's fields fit 128 bits, and
+  ``CFG.TRACE_RECORDS`` is a power of two of at least 32 (elaboration).
 * ``ita_bm``: the two sources of the BM tap (the join, delayed, and the enqueue stage) never
   give a record in the same cycle.
 * ``ita_ing``: a traced drop event of the inject port is taken only while no ING drop record
@@ -291,50 +307,71 @@ Assertions
 Known limitations
 -----------------
 
-* A stage FIFO holds four records; traced frames that together make more than two records
-  per cycle for longer than that lose records, counted in LOST_BUSY. There is no bound that
-  rules this out for every traffic: a traced frame may have as many copies as its
-  replication list has entries.
-* The timestamp is the cycle the record reached the tracer, one cycle after the stage's
-  event (three cycles after the join for a BM record decided at the join).
-* The stage FIFOs cost 11 x 4 x 113 bits of flops in both configurations; not synthesized
-  yet.
-* The tracer counts the records it is offered; a record that a stage does not make is not
-  counted anywhere. The transmit side holds the trace flag and id of every frame in flight
-  on a port in its transmit trace table (chapter "Packet editor and dispatcher", trace
-  records), sized for the shortest frames; the bound is asserted in simulation, not counted
-  in the device.
+* The timestamp is the cycle the record reached the tracer, one cycle after the stage's event (three
+  cycles after the join for a BM record decided at the join).
+* Cost: the record RAM is sixteen banks. On Lab-min a bank is 4 words of 117 bits, below the depth
+  at which the RAM map uses register-file tiles, so the 64 slots are flops (7,488 bits with their
+  write enables, each bank's 11-to-1 write multiplexer, each bank's 117-bit read register of the RAM
+  wrapper and the read multiplexer); two banks of 32 words, enough for a merge of two records per
+  cycle, would be register-file tiles. The tracer is a large part of Lab-min's observability unit
+  (figures in the chapter "Implementation" where measured). On Edge-switch each bank is 32 words of
+  117 bits (by the RAM map's rule register-file tiles, 16 x 3 tiles of 32 x 46; not synthesized). R1
+  holds eleven records of 81 bits and their slot offsets. Ways to make Lab-min smaller that were not
+  taken: fewer record slots on Lab-min (a configuration change); one read register for all banks (a
+  register array outside the RAM wrapper); a hold of traced frames with stage FIFOs in register-file
+  tiles, which on Edge-switch would need FIFOs of 4,098 entries at five stages.
+* The write cycle W adds each tap's slot offset to WPTR (an add of ``log2(TRACE_RECORDS)`` bits),
+  decodes the bank and selects one of eleven records per bank; R1 counts the records of lower stages
+  (a prefix count of eleven valid bits) at the taps. Timing at 625 MHz is not measured (see "What
+  was run").
+* The count of due interrupt pulses (16 bits) is asserted never to fill; it is not bounded by
+  construction: records with LAST can reach the tracer at up to four per cycle (ING drops, BM, MCR,
+  TX), and a frame with many copies dropped by admission and transmitted at once can make more than
+  one per cycle for a while.
+* The tracer counts the records it is offered; a record that a stage does not make is not counted
+  anywhere. The transmit side holds the trace flag and id of every frame in flight on a port in its
+  transmit trace table (chapter "Packet editor and dispatcher", trace records), sized for the
+  shortest frames; the bound is asserted in simulation, not counted in the device.
 * The LPM record holds no key (carrying the key to the result would take a delay line in the
   resolver); the key is the parse result's destination address or label.
 
 What was run
 ------------
 
-On the RTL of this chapter (Verilator 5.052, assertions on):
+On the RTL of this chapter (Verilator 5.052, assertions on), in the work tree of this
+change:
 
 * ``make lint`` (Verilator ``-Wall``, slang, Verible's format check) and ``make elab`` (both
   configurations): clean.
-* The OBS unit bench, ``make test TB=obs`` (both configurations): its 38 runs pass, among
-  them ``trace`` and ``trace2`` (records on the eleven taps one at a time and in bursts on all
-  stages, stop and wrap modes, LOST_FULL and LOST_BUSY, clear, EN, every slot read back, the
-  interrupt), written from this chapter.
-* Top level, Lab-min (``make test TB=top CFG=lab``, runs ``random_unicast``, ``routed``,
-  ``mc_random``, ``counters``, ``trace``): all five pass. ``trace`` sends traced inject frames
-  of every kind (bridged, flooded, routed, multicast, trapped, dropped by the aggregator, the
-  resolver, admission and the replicator, directed) under background traffic and compares
-  every record read back with the reference model's, stop and wrap modes overfilled.
-* Top level, Edge-switch, run ``trace``: fails. Its six batches pass record for record with
-  LOST_BUSY 0; the two phases that overfill the record RAM read one (wrap mode) or two (stop
-  mode) records fewer than predicted, each a record with LAST, with LOST_BUSY 0 and no
-  assertion failure of the tracer (see "Known limitations"), and one editor record that the
-  model did not predict.
-  The same run with the merge limited to one record per cycle lost 2 to 4 records per batch
-  to LOST_BUSY; the merge takes two for that reason.
-* A development bench of ``ita_obs_trace`` alone (outside the project, both configurations):
-  one record per stage with every field read back, error answers, the answer cycle, bursts
-  on all taps, stop mode filled (also with two records at the last slot), wrap mode, clear
-  during a burst, EN 0; no assertion failed. One fault planted in a copy of the module (a
-  deliberate test fault: the FIFO-full losses not counted; on the one-per-cycle form of the
-  merge) was caught by the conservation assertion.
-* Not run: synthesis and timing of the tracer (two arbiters in series before an 11-input
-  mux of 113 bits, the stage FIFOs' 11 x 4 x 113 flops), formal proofs, coverage.
+* The OBS unit bench, ``make test TB=obs`` (both configurations): its 38 runs pass, among them
+  ``trace`` and ``trace2``, written from this chapter: records on the eleven taps one at a time and
+  in bursts on all stages (eleven records in every cycle for 6 to 9 cycles: LOST_BUSY 0, every
+  record written, every slot exactly the record of its place in the slot order), stop and wrap
+  modes, LOST_FULL, clear, EN, every slot read back, the interrupt.
+* Three faults planted one at a time in copies of the RTL (deliberate test faults, outside the
+  project), each run with ``trace`` (seed 61) or ``cap`` (seed 71) of the unit bench, Lab-min: the
+  bank word without the step to the next word for the banks below WPTR's (the assertion
+  ``a_slot_bank``), stop mode writing past the last slot (the bench: WRITTEN, LOST_FULL and the
+  slots), and a capture commit returning the committed frame's slot in place of the entry's old one
+  (the bench: the record bytes): each failed its run.
+* Top level (``make test TB=top``, single runs through their result files): Lab-min ``trace``,
+  ``capture``, ``counters``, ``interrupts`` and ``driver`` pass; Edge-switch ``trace`` and
+  ``capture`` pass. ``trace`` (seed 89) compares every record read back with the reference model's:
+  on Lab-min six batches of 45 to 63 records and on Edge-switch six of 114 to 120, each with WRITTEN
+  equal to the prediction and LOST_FULL and LOST_BUSY 0, then stop and wrap mode overfilled (Lab-min
+  101 records for 64 slots: WRITTEN 64, LOST_FULL 37; Edge-switch 796 and 772 records for 512 slots:
+  WRITTEN 512, LOST_FULL 284; wrap mode nothing lost), LOST_BUSY 0 throughout. ``trace_copies``
+  (written from this chapter by the test owner, seed 113), Lab-min: traced frames of 7 copies and of
+  34 copies (the configuration's largest, ``CFG.REP_ENTRIES`` + 2) back to back, stop and wrap modes
+  (batches of 40, 320 and 350 records predicted: every written record equal to the model's,
+  LOST_BUSY 0, 232 records compared), and a traced frame behind a first one whose copy waits on a
+  paused port: its ING record came about 3,000 cycles before that copy's TX record (no traced frame
+  waits): passes. Edge-switch ``trace_copies`` (frames of 11 and 98 copies): fails with two faults,
+  both in the overfilled batches, both a copy's EDIT record one cycle before its own DEQ record by
+  the model's pairing; everything else of the run (2,119 records compared, LOST_BUSY 0 throughout,
+  the paused-port check) passes. The cause is located by reasoning, not by a record dump: the mirror
+  copy and a list copy to one port in two queues leave identical EDIT records (the record has no
+  queue), and the comparison pairs identical records in slot order, so a copy can be given the other
+  copy's earlier EDIT record.
+* Not run: timing at 625 MHz of the write cycle (an add of the slot offset, the bank decode and an
+  11-to-1 selection per bank), formal proofs, coverage.

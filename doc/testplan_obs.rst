@@ -46,7 +46,7 @@ All inputs are driven after the falling edge of the clock and the outputs sample
   random bytes past the counted length) and its join (descriptor, counted length, error,
   truncation and exhaustion marks), at most one of each per cycle, the join at least 3 cycles
   after the parse result and after the last word, and no more frames between first word and
-  join than the spare slots minus two. A quarter of the parse results are pipeline inject
+  join than the spare slots (32) minus two. A quarter of the parse results are pipeline inject
   frames (ingress port the CPU port, the inject port the port they act as, as in the
   descriptor).
 * **Table access.** One access outstanding at a time, a 16-bit tag incremented per request,
@@ -138,10 +138,10 @@ trace      reset values (EN 1, WRAP 0, STATUS and COUNT zero, entry 3 zero, ever
            ignored, no interrupt); 24 rounds of bursts of 1 to 4 cycles on random or all taps
            (nothing lost: LOST_BUSY 0, every record in its slot set, each stage in order,
            COMPLETE and the interrupts equal to the records with LAST); 8 bursts of 6 to 9
-           cycles on every tap in wrap mode (66 or more records against at most two merged
-           per cycle and 44 held: LOST_BUSY above 0, records offered = WRITTEN + LOST_BUSY,
-           the written ones in stage order, COMPLETE and the interrupts equal to the LAST
-           records written); four times stop mode with one slot left and records on two taps
+           cycles on every tap in wrap mode (66 or more records, eleven per cycle: LOST_BUSY
+           0, WRITTEN = records offered, every slot exactly the newest record of its place in
+           the slot order, COMPLETE and the interrupts equal to the LAST records offered);
+           four times stop mode with one slot left and records on two taps
            in one cycle (WRITTEN the slots, LOST_FULL 1, FULL, the last slot one of the two);
            wrap mode one record at a time past two rounds (WRAPPED, WPTR, each slot the
            newest record); a reset in the middle
@@ -157,11 +157,10 @@ cap        reset values (CTRL and STATUS zero, CAPS: entries, trigger words, spa
            exact, the interrupts of the first match and of the stop) and a wrap capture past
            two rounds ending with frames back to back (one-word frames, a join in every
            cycle the order allows; WRAPPED, WPTR, every entry the newest record); a word with
-           mask zero matches all 40 frames; more frames between first word and join than
-           spare slots (Lab-min 12 frames, every word and parse result before the first join:
-           the four after the spare slots in NOREC_SLOT, their SEQ numbers skipped; Edge-switch
-           30 frames, all recorded), then every slot free again; no word enabled and EN 0
-           match none; three freeze
+           mask zero matches all 40 frames; 30 matching frames between first word and join
+           (every word and parse result before the first join; 32 spare slots in both
+           configurations): all recorded, NOREC_SLOT 0, then every slot free again; no
+           word enabled and EN 0 match none; three freeze
            rounds with events on every class in every cycle (the snapshot cycle two after
            the trigger frame's join, 30 snapshot reads against the model, COUNT up by one
            only); a reset (CTRL, STATUS, trigger words zero), then a one-shot round. Frames:
@@ -227,6 +226,16 @@ Bench: DROP     cap       DROP_BUF_EXHAUSTED expected as 15                     
 Bench: CAP IRQ  cap       the first-match interrupt expected one cycle earlier              KILLED
 Bench: slots    cap       the first frame without a slot expected one frame later           KILLED
 =============== ========= ================================================================= ========
+
+The tracer rows (TRC TS to LOST_FULL) and the capture row "Bench: slots" were run on the
+earlier tracer (four-entry stage FIFOs and a merge of two records per cycle) and the earlier
+capture buffer (eight spare slots on Lab-min); FIFO 3 and LOST_BUSY have no counterpart in
+the tracer that writes every record in the cycle after it arrives. On that tracer and on the
+capture buffer with 32 spare slots, three further RTL faults were run (Lab-min): the bank
+word without the step to the next word for the banks below WPTR's (trace: KILLED by the
+assertion ``a_slot_bank``), stop mode writing past the last slot (trace: KILLED, WRITTEN,
+LOST_FULL and slots), a commit returning the committed frame's slot in place of the entry's
+old one (cap: KILLED, record bytes).
 
 (\*) The tracer's own assertions stop the run first; these faults were run a second time
 built without assertions (``--no-assert``), and the bench's checks failed the run.

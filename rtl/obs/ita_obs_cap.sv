@@ -323,8 +323,6 @@ module ita_obs_cap
       .i_p_match   (p_match),
       .i_p_port    (p_port),
       .i_p_ts      (p_ts),
-      .i_en        (en_r && !stopped_r),
-      .i_wen       (wen_r),
       .i_j_vld     (j_vld),
       .o_j_pmatch  (j_pmatch),
       .o_j_port    (j_port),
@@ -452,6 +450,11 @@ module ita_obs_cap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) j_vld && j_ready |->
       (j_port == j.src_port) && (j_ts == j.ts[CAP_TS_CHK_W-1:0]))
   else $error("ita_obs_cap: parse result and joined descriptor of different frames");
+  // Every frame holds a record slot to its join (spare slots for every frame in flight), so
+  // a matching frame is never without one: NOREC_SLOT stays 0.
+  a_norec_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit && !stopped_r |-> j_has_slot)
+  else $error("ita_obs_cap: a matching frame without its record slot");
   a_commit_in_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> hit && j_has_slot)
   else $error("ita_obs_cap: commit without a matching frame and its slot");

@@ -5,13 +5,12 @@
 // its first cell word and its join (DESC_CREDITS entries): the parse-side match bits, port
 // and timestamp bits (written at P2, field pointer) and the frame's record slot (written at
 // its first cell word, slot pointer). The byte RAM has NE + NS slots of cap_words(CFG) core
-// words; the NS spare slots start free, slot NS + e belongs to entry e. A frame's first cell
-// word (A1) takes the lowest free slot (none when every spare slot is taken) and its first
-// cap_words cell words are written into it. The check pointer visits each frame once both
-// halves are written: a frame that cannot match (not i_en, or no enabled word's parse-side
-// bit) returns its slot at once. At J1 the ring's head is the joined frame: a commit points
-// entry i_entry at the frame's slot, writes its metadata, sets VALID and returns the entry's
-// old slot; otherwise the frame's slot (if it still has one) returns. i_clear clears every
+// words; the NS = DESC_CREDITS spare slots start free, slot NS + e belongs to entry e. A
+// frame's first cell word (A1) takes the lowest free slot and its first cap_words cell words
+// are written into it; the frame holds the slot to its join. As every frame holding a slot
+// is in the ring, a free slot always exists (asserted). At J1 the ring's head is the joined
+// frame: a commit points entry i_entry at the frame's slot, writes its metadata, sets VALID
+// and returns the entry's old slot; otherwise the frame's slot returns. i_clear clears every
 // VALID bit. Table reads: i_rd in cycle 1, o_rd_meta and o_rd_chunk in cycle 2 (bytes at or
 // past the record's byte count zero; an entry without VALID zero).
 // Latency: cell word on the tap to its RAM write 1 cycle; J1 commit visible from the next
@@ -37,9 +36,6 @@ module ita_obs_cap_store
     input  logic      [           NT-1:0] i_p_match,
     input  port_t                         i_p_port,
     input  logic      [ CAP_TS_CHK_W-1:0] i_p_ts,
-    // Which frames can match: armed, and the enabled trigger words
-    input  logic                          i_en,
-    input  logic      [           NT-1:0] i_wen,
     // J1: the joined frame (the ring's head), commit to an entry
     input  logic                          i_j_vld,
     output logic      [           NT-1:0] o_j_pmatch,    // its parse-side match bits
@@ -72,7 +68,7 @@ module ita_obs_cap_store
 
   localparam int unsigned CB = core_bytes(CFG);
   localparam bit SIZES_OK = (NE >= 2) && ((NE & (NE - 1)) == 0) && (NE <= (1 << 16)) &&
-      (NS >= 1) && ((RD & (RD - 1)) == 0) && (CB >= CAP_CHUNK_B) && (CB <= CAP_REC_B / 2) &&
+      (NS >= RD) && ((RD & (RD - 1)) == 0) && (CB >= CAP_CHUNK_B) && (CB <= CAP_REC_B / 2) &&
       ((WPR & (WPR - 1)) == 0) && (WPR * CPW == (1 << CAP_CHUNK_W));
 
   if (!cfg_check(CFG) || !SIZES_OK) begin : g_cfg_error
@@ -110,11 +106,11 @@ module ita_obs_cap_store
   end
 
   logic [NP-1:0] free_r;  // spare slots free
-  logic [SW-1:0] map_r                                        [NE];  // the slot of each entry
+  logic [SW-1:0] map_r[NE];  // the slot of each entry
   logic [NE-1:0] valid_r;  // the entry holds a record
-  logic          fl_vld;  // a slot is free
+  logic fl_vld;  // a slot is free (always, with NS >= RD: asserted)
   logic [SW-1:0] fl_slot;  // the lowest free slot
-  logic          alloc;  // a frame's first cell word takes it
+  logic alloc;  // a frame's first cell word takes it
 
   assign fl_vld  = (free_r != '0);
   assign fl_slot = lowest(free_r);
@@ -187,8 +183,8 @@ module ita_obs_cap_store
   );
 
   // -----------------------------------------------------------------------------------------
-  // Frame ring: field half written at P2, slot half at the first cell word, checked in order,
-  // read at J1. Pointers carry a wrap bit; check and read pointers never pass the writes.
+  // Frame ring: field half written at P2, slot half at the first cell word, read at J1.
+  // Pointers carry a wrap bit; the read pointer never passes the writes.
   // -----------------------------------------------------------------------------------------
   logic  [          NT-1:0] r_pm                                                              [RD];
   port_t                    r_port                                                            [RD];
@@ -197,22 +193,13 @@ module ita_obs_cap_store
   logic  [          SW-1:0] r_slot                                                            [RD];
   logic  [            RW:0] fp_r;  // next field half
   logic  [            RW:0] sp_r;  // next slot half
-  logic  [            RW:0] cp_r;  // next frame to check
   logic  [            RW:0] rp_r;  // the ring's head (next join)
 
-  logic                     chk;  // frame cp has both halves: checked this cycle
-  logic                     chk_rel;  // ... it cannot match and returns its slot now
   logic                     j_rel;  // J1 returns a slot (the old one of a commit, or its own)
   logic  [          SW-1:0] j_rel_slot;
-  logic  [          RW-1:0] cpi;
   logic  [          RW-1:0] rpi;
 
-  assign cpi = cp_r[RW-1:0];
   assign rpi = rp_r[RW-1:0];
-  assign chk = (cp_r != fp_r) && (cp_r != sp_r);
-  // The head's own join decides in J1; the check leaves it alone in that cycle.
-  assign chk_rel    = chk && r_has_r[cpi] && !(i_j_vld && (cp_r == rp_r)) &&
-      !(i_en && ((r_pm[cpi] & i_wen) != '0));
   assign o_j_ready = (rp_r != fp_r) && (rp_r != sp_r);
   assign o_j_pmatch = r_pm[rpi];
   assign o_j_port = r_port[rpi];
@@ -225,12 +212,10 @@ module ita_obs_cap_store
     if (!i_rst_n) begin
       fp_r <= '0;
       sp_r <= '0;
-      cp_r <= '0;
       rp_r <= '0;
     end else begin
       if (i_p_vld) fp_r <= fp_r + (RW + 1)'(1);
       if (a_vld_r && a_first_r) sp_r <= sp_r + (RW + 1)'(1);
-      if (chk) cp_r <= cp_r + (RW + 1)'(1);
       if (i_j_vld) rp_r <= rp_r + (RW + 1)'(1);
     end
   end
@@ -246,19 +231,18 @@ module ita_obs_cap_store
     end
   end
 
-  // A frame's slot flag: set at its first cell word, cleared when the check returns it (the
-  // two never fall on one entry in one cycle: the check needs the slot half written).
+  // A frame's slot flag, set at its first cell word (0 only if no slot was free, which the
+  // slot count rules out: asserted).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_has_r <= '0;
     end else begin
       if (a_vld_r && a_first_r) r_has_r[sp_r[RW-1:0]] <= fl_vld;
-      if (chk_rel) r_has_r[cpi] <= 1'b0;
     end
   end
 
   // -----------------------------------------------------------------------------------------
-  // Entry map, VALID bits, free spare slots (one taken and up to two returned per cycle)
+  // Entry map, VALID bits, free spare slots (one taken and one returned per cycle)
   // -----------------------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -278,13 +262,12 @@ module ita_obs_cap_store
     end
   end
 
-  // The slot taken is free and the slots returned are held, so the three never coincide.
+  // The slot taken is free and the slot returned is held, so the two never coincide.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int unsigned k = 0; k < NP; k++) free_r[k] <= (k < NS);
     end else begin
       if (alloc) free_r[fl_slot] <= 1'b0;
-      if (chk_rel) free_r[r_slot[cpi]] <= 1'b1;
       if (j_rel) free_r[j_rel_slot] <= 1'b1;
     end
   end
@@ -340,7 +323,7 @@ module ita_obs_cap_store
     if (!i_rst_n) begin
       held_r <= '0;
     end else begin
-      held_r <= held_r + (SW + 1)'(alloc) - (SW + 1)'(chk_rel) - (SW + 1)'(i_j_vld && o_j_has_slot);
+      held_r <= held_r + (SW + 1)'(alloc) - (SW + 1)'(i_j_vld && o_j_has_slot);
     end
   end
 
@@ -356,23 +339,22 @@ module ita_obs_cap_store
   a_frame_at_join :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_j_vld |-> o_j_ready)
   else $error("ita_obs_cap_store: join without its frame in the ring");
-  a_check_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((cp_r - rp_r) <= (fp_r - rp_r)) && ((cp_r - rp_r) <= (sp_r - rp_r)))
-  else $error("ita_obs_cap_store: check pointer outside the ring");
+  // Every frame holding a slot is in the ring (at most RD - 1 besides the new one) and there
+  // are NS >= RD spare slots: a frame's first cell word always finds one free.
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_vld_r && a_first_r |-> fl_vld)
+  else $error("ita_obs_cap_store: a frame found no free record slot");
+  a_join_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_j_vld |-> o_j_has_slot)
+  else $error("ita_obs_cap_store: a joined frame without its record slot");
   a_commit_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> i_j_vld && o_j_has_slot)
   else $error("ita_obs_cap_store: commit of a frame without a slot");
   a_entry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> 32'(i_entry) < NE)
   else $error("ita_obs_cap_store: commit to an entry out of range");
-  a_two_returns_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_rel && j_rel |->
-      (r_slot[cpi] != j_rel_slot))
-  else $error("ita_obs_cap_store: one slot returned twice in a cycle");
   a_return_not_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!chk_rel || !free_r[r_slot[cpi]]) && (!j_rel || !free_r[j_rel_slot]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) j_rel |-> !free_r[j_rel_slot])
   else $error("ita_obs_cap_store: a free slot returned again");
   // Every spare slot has one owner: a frame in the ring or the free set (the entries hold NE).
   a_slots_conserved :

@@ -265,9 +265,10 @@ package ita_obs_pkg;
     logic         trace;
   } cap_join_t;
 
-  // Trigger words and spare record slots per configuration: four words and DESC_CREDITS
-  // spare slots (every frame between the aligner and the join has one) on the larger
-  // configurations, two words and eight spare slots on the smallest.
+  // Trigger words per configuration: four on the larger configurations, two on the smallest.
+  // Spare record slots: DESC_CREDITS in every configuration, the frames that can be between
+  // their first cell word and their join (each holds a parser credit), so that every frame
+  // has a slot.
   // These functions read only the capture and core-width fields of the configuration.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned cap_trig_words(cfg_t c);
@@ -275,7 +276,7 @@ package ita_obs_pkg;
   endfunction
 
   function automatic int unsigned cap_spare(cfg_t c);
-    return (c.CAPTURE >= 64) ? DESC_CREDITS : 8;
+    return DESC_CREDITS;
   endfunction
 
   // Core words of a record (the first CAP_REC_B bytes of a frame).

@@ -1,18 +1,19 @@
 // ita_obs_trace: packet tracer of the observability unit.
 //
 // Function: takes the eleven stage taps (trc_bus_t, at most one record per tap per cycle),
-// stamps each record with i_ts, holds it in its stage FIFO (4 entries, flops) and merges the
-// FIFOs round-robin, up to two records per cycle, into the record RAM of CFG.TRACE_RECORDS
-// slots (two ita_ram_1r1w banks, even and odd slots), written in slot order. Stop mode: once
-// every slot is written, records are counted in LOST_FULL; wrap mode overwrites the oldest.
-// A record that finds its stage FIFO full is counted in LOST_BUSY. IRQ_OBS_TRACE pulses
-// once per merged record with its last flag. Table access: TBL_OBS_TRC_CTRL
-// (control, status, count) and TBL_OBS_TRC_REC (one record per slot). Specification chapter
-// "Packet tracer".
-// Latency: tap to FIFO 1 cycle, FIFO head to merge register 1 cycle, merge register to RAM
-// write 1 cycle; interrupt the cycle after the write. Table access: request in cycle 0,
-// decoded and registered in cycle 1 (RAM read, control write and clear), answer on
-// o_ta_rsp in cycle 3, every access.
+// stamps each record with i_ts and registers every record of the cycle (R1). In the next
+// cycle (W) the records of that cycle take consecutive slots of the record RAM from WPTR, in
+// stage order, and are written there all in the same cycle: the RAM is NB = 16 ita_ram_1r1w
+// banks (slot bits 3:0 select the bank), and the slots of one cycle are at most eleven
+// consecutive slots, so each bank takes at most one record per cycle. No record waits, so
+// none can be lost for lack of room (LOST_BUSY is always 0). Stop mode: records that find
+// every slot written are counted in LOST_FULL; wrap mode overwrites the oldest. IRQ_OBS_TRACE
+// pulses once per record with its last flag. Table access: TBL_OBS_TRC_CTRL (control,
+// status, count) and TBL_OBS_TRC_REC (one record per slot). Specification chapter "Packet
+// tracer".
+// Latency: tap to R1 1 cycle, R1 to the RAM write (W) 1 cycle; interrupt the cycle after the
+// write. Table access: request in cycle 0, decoded and registered in cycle 1 (RAM read,
+// control write and clear), answer on o_ta_rsp in cycle 3, every access.
 // Handshakes: none; taps and table requests are one-cycle pulses, never refused.
 module ita_obs_trace
   import ita_cfg_pkg::*;
@@ -36,13 +37,18 @@ module ita_obs_trace
   localparam int unsigned NS = NUM_TRC_STAGES;
   localparam int unsigned D = CFG.TRACE_RECORDS;
   localparam int unsigned AW = $clog2(D);
-  localparam int unsigned FD = 4;  // entries of a stage FIFO
+  // Banks: the smallest power of two that is at least the taps, so that the at most NS
+  // consecutive slots of one cycle fall into NS different banks.
+  localparam int unsigned BW = $clog2(NS);
+  localparam int unsigned NB = 1 << BW;
+  localparam int unsigned BD = D / NB;  // words per bank
   localparam int unsigned SW = $bits(trc_stage_e);
   localparam int unsigned CW = 32;  // status counters
-  localparam int unsigned LBW = $clog2(NS + 1);  // records lost to full FIFOs in one cycle
-  // Stage FIFO entry: {id, last, data, ts}; RAM word: {stage, id, last, data, ts}.
-  localparam int unsigned FW = TRACE_ID_W + 1 + TRC_DATA_W + TS_W;
-  localparam int unsigned RW = SW + FW;
+  localparam int unsigned LBW = $clog2(NS + 1);  // records of one cycle, 0 to NS
+  localparam int unsigned PW = 16;  // interrupt pulses due
+  // R1 entry per tap: {id, last, data}; RAM word: {stage, id, last, data, ts}.
+  localparam int unsigned FW = TRACE_ID_W + 1 + TRC_DATA_W;
+  localparam int unsigned RW = SW + FW + TS_W;
 
   // Record word of TBL_OBS_TRC_REC.
   localparam int unsigned REC_ID_LSB = 64;
@@ -67,8 +73,8 @@ module ita_obs_trace
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_obs_trace: configuration CFG fails cfg_check");
   end
-  if (D < 4 || (D & (D - 1)) != 0 || AW > 16 || AW > TA_INDEX_W) begin : g_depth_error
-    $error("ita_obs_trace: TRACE_RECORDS must be a power of two from 4 to 65536");
+  if (D < 2 * NB || (D & (D - 1)) != 0 || AW > 16 || AW > TA_INDEX_W) begin : g_depth_error
+    $error("ita_obs_trace: TRACE_RECORDS must be a power of two from 32 to 65536");
   end
   if ($bits(
           trc_ing_t
@@ -111,170 +117,112 @@ module ita_obs_trace
   // -----------------------------------------------------------------------------------------
   // Control registers (written by table access in cycle 1 of a request)
   // -----------------------------------------------------------------------------------------
-  logic en_r;
-  logic wrap_r;
-  logic clr_go;  // clear in this cycle
+  logic                    en_r;
+  logic                    wrap_r;
+  logic                    clr_go;  // clear in this cycle
 
   // -----------------------------------------------------------------------------------------
-  // Stage FIFOs
+  // R1: every record offered in this cycle, with its place among them (the number of records
+  // of lower stages in the same cycle) and the cycle's timestamp. Nothing is refused.
   // -----------------------------------------------------------------------------------------
-  logic [NS-1:0] tap_vld;  // a record offered by the tap (tracer enabled)
-  logic [NS-1:0] f_wready;
-  logic [NS-1:0] f_rvalid;
-  logic [NS-1:0] f_pop;
-  logic [NS-1:0] lost_busy;  // a record that found its FIFO full
-  logic [FW-1:0] f_rdata[NS];
-  logic [$clog2(FD):0] f_count[NS];
+  logic [ NS-1:0]          tap_vld;  // a record offered by the tap (tracer enabled)
+  logic [ NS-1:0][LBW-1:0] tap_off;
+  logic [LBW-1:0]          tap_n;
 
-  for (genvar s = 0; s < NS; s++) begin : g_fifo
-    logic [FW-1:0] wdata;
-
-    assign tap_vld[s]   = en_r && i_trc[s].vld;
-    assign lost_busy[s] = tap_vld[s] && !f_wready[s];
-    assign wdata        = {i_trc[s].id, i_trc[s].last, i_trc[s].data, i_ts};
-
-    ita_sync_fifo #(
-        .W(FW),
-        .D(FD)
-    ) u_fifo (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_wvalid(tap_vld[s]),
-        .o_wready(f_wready[s]),
-        .i_wdata (wdata),
-        .o_rvalid(f_rvalid[s]),
-        .i_rready(f_pop[s]),
-        .o_rdata (f_rdata[s]),
-        .o_count (f_count[s])
-    );
-  end
-
-  // -----------------------------------------------------------------------------------------
-  // Merge: up to two FIFO heads per cycle into the two merge registers. The first arbiter
-  // sees every non-empty FIFO (so each is served within NS cycles), the second the others.
-  // -----------------------------------------------------------------------------------------
-  logic [NS-1:0] gnt0;
-  logic [NS-1:0] gnt1;
-  logic [SW-1:0] gnt0_idx;
-  logic [SW-1:0] gnt1_idx;
-  logic          gnt0_vld;
-  logic          gnt1_vld;
-  logic [FW-1:0] gnt0_rec;
-  logic [FW-1:0] gnt1_rec;
-
-  ita_rr_arb #(
-      .N (NS),
-      .IW(SW)
-  ) u_arb0 (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (f_rvalid),
-      .i_take   (gnt0_vld),
-      .o_gnt    (gnt0),
-      .o_gnt_idx(gnt0_idx),
-      .o_gnt_vld(gnt0_vld)
-  );
-
-  ita_rr_arb #(
-      .N (NS),
-      .IW(SW)
-  ) u_arb1 (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (f_rvalid & ~gnt0),
-      .i_take   (gnt1_vld),
-      .o_gnt    (gnt1),
-      .o_gnt_idx(gnt1_idx),
-      .o_gnt_vld(gnt1_vld)
-  );
-
-  assign f_pop = gnt0 | gnt1;
-
-  always_comb begin : p_gnt_rec
-    gnt0_rec = '0;
-    gnt1_rec = '0;
+  always_comb begin : p_tap_off
+    logic [LBW-1:0] n;
+    n = '0;
     for (int unsigned s = 0; s < NS; s++) begin
-      gnt0_rec |= gnt0[s] ? f_rdata[s] : '0;
-      gnt1_rec |= gnt1[s] ? f_rdata[s] : '0;
+      tap_vld[s] = en_r && i_trc[s].vld;
+      tap_off[s] = n;
+      n          = n + LBW'(tap_vld[s]);
     end
+    tap_n = n;
   end
 
-  // Merge register 1 holds a record only with merge register 0 (the second arbiter grants
-  // only where the first did).
-  logic           m0_vld_r;
-  logic           m1_vld_r;
-  logic [ RW-1:0] m0_rec_r;  // {stage, id, last, data, ts}
-  logic [ RW-1:0] m1_rec_r;
-  logic           m0_last;
-  logic           m1_last;
-  logic [LBW-1:0] lb_cnt_r;  // records lost to full FIFOs in the previous cycle
-
-  assign m0_last = m0_vld_r && m0_rec_r[TRC_DATA_W+TS_W];
-  assign m1_last = m1_vld_r && m1_rec_r[TRC_DATA_W+TS_W];
+  logic [ NS-1:0]          r1_vld_r;
+  logic [ NS-1:0][LBW-1:0] r1_off_r;
+  logic [LBW-1:0]          r1_n_r;
+  logic [ NS-1:0][ FW-1:0] r1_rec_r;  // {id, last, data}
+  ts_t                     r1_ts_r;
+  logic [ NS-1:0]          r1_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      m0_vld_r <= 1'b0;
-      m1_vld_r <= 1'b0;
-      lb_cnt_r <= '0;
+      r1_vld_r <= '0;
+      r1_n_r   <= '0;
     end else begin
-      m0_vld_r <= gnt0_vld;
-      m1_vld_r <= gnt1_vld;
-      lb_cnt_r <= LBW'($countones(lost_busy));
+      r1_vld_r <= tap_vld;
+      r1_n_r   <= tap_n;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (gnt0_vld) m0_rec_r <= {gnt0_idx, gnt0_rec};
-    if (gnt1_vld) m1_rec_r <= {gnt1_idx, gnt1_rec};
+    for (int unsigned s = 0; s < NS; s++) begin
+      if (tap_vld[s]) begin
+        r1_off_r[s] <= tap_off[s];
+        r1_rec_r[s] <= {i_trc[s].id, i_trc[s].last, i_trc[s].data};
+      end
+    end
+    if (tap_vld != '0) r1_ts_r <= i_ts;
+  end
+
+  always_comb begin : p_r1_last
+    for (int unsigned s = 0; s < NS; s++) begin
+      r1_last[s] = r1_vld_r[s] && r1_rec_r[s][TRC_DATA_W];
+    end
   end
 
   // -----------------------------------------------------------------------------------------
-  // Write pointer, mode and counts. Merge register 0 goes to slot WPTR, register 1 to the
-  // next slot. A clear and records in the same cycle: the clear comes first, the records go
-  // to slots 0 and 1. In stop mode a record finding every slot written is counted lost.
+  // W: write pointer, mode and counts. The record of offset k goes to slot WPTR + k. A clear
+  // and records in the same cycle: the clear comes first, the records go to slots 0 up. In
+  // stop mode a record whose slot would be past the last one is counted lost.
   // -----------------------------------------------------------------------------------------
-  logic [AW-1:0] wptr_r;
-  logic          wrapped_r;
-  logic          full_r;
-  logic [CW-1:0] written_r;
-  logic [CW-1:0] lost_full_r;
-  logic [CW-1:0] lost_busy_r;
-  logic [CW-1:0] complete_r;
-  logic          irq_r;
-  logic [   7:0] irq_pend_r;  // LAST records merged whose interrupt pulse is still due
+  logic [ AW-1:0]         wptr_r;
+  logic                   wrapped_r;
+  logic                   full_r;
+  logic [ CW-1:0]         written_r;
+  logic [ CW-1:0]         lost_full_r;
+  logic [ CW-1:0]         complete_r;
+  logic                   irq_r;
+  logic [ PW-1:0]         irq_pend_r;  // LAST records taken whose interrupt pulse is still due
 
-  logic [AW-1:0] wptr_b;  // the values after a clear of this cycle
-  logic          full_b;
-  logic          wrapped_b;
-  logic [CW-1:0] written_b;
-  logic [CW-1:0] lost_full_b;
-  logic [CW-1:0] lost_busy_b;
-  logic [CW-1:0] complete_b;
-  logic [AW-1:0] slot0;  // slots of merge registers 0 and 1
-  logic [AW-1:0] slot1;
-  logic          we0;
-  logic          we1;
-  logic          end_hit;  // a write goes to the last slot
-  logic [   1:0] n_we;
-  logic [   1:0] n_lf;  // records lost for lack of space in this cycle
-  logic [   1:0] n_last;
+  logic [ AW-1:0]         wptr_b;  // the values after a clear of this cycle
+  logic                   full_b;
+  logic                   wrapped_b;
+  logic [ CW-1:0]         written_b;
+  logic [ CW-1:0]         lost_full_b;
+  logic [ CW-1:0]         complete_b;
+  logic [   AW:0]         sum_n;  // WPTR + records of the cycle, carry past the last slot
+  logic                   end_hit;  // a record goes to the last slot, or past it
+  logic [LBW-1:0]         n_we;
+  logic [LBW-1:0]         n_lf;  // records lost for lack of space in this cycle
+  logic [LBW-1:0]         n_last;
+
+  logic [ NS-1:0]         we;  // the record of tap s is written
+  logic [ NS-1:0][AW-1:0] slot;  // its slot
 
   assign wptr_b      = clr_go ? '0 : wptr_r;
   assign full_b      = clr_go ? 1'b0 : full_r;
   assign wrapped_b   = clr_go ? 1'b0 : wrapped_r;
   assign written_b   = clr_go ? '0 : written_r;
   assign lost_full_b = clr_go ? '0 : lost_full_r;
-  assign lost_busy_b = clr_go ? '0 : lost_busy_r;
   assign complete_b  = clr_go ? '0 : complete_r;
-  assign slot0       = wptr_b;
-  assign slot1       = wptr_b + AW'(1);
-  assign we0         = m0_vld_r && !full_b;
-  assign we1         = m1_vld_r && !full_b && (wrap_r || (slot0 != AW'(D - 1)));
-  assign end_hit     = (we0 && (slot0 == AW'(D - 1))) || (we1 && (slot1 == AW'(D - 1)));
-  assign n_we        = {1'b0, we0} + {1'b0, we1};
-  assign n_lf        = {1'b0, m0_vld_r && !we0} + {1'b0, m1_vld_r && !we1};
-  assign n_last      = {1'b0, m0_last} + {1'b0, m1_last};
+  assign sum_n       = {1'b0, wptr_b} + (AW + 1)'(r1_n_r);
+  assign end_hit     = !full_b && sum_n[AW];
+
+  always_comb begin : p_slot
+    logic [AW:0] s_ext;
+    for (int unsigned s = 0; s < NS; s++) begin
+      s_ext   = {1'b0, wptr_b} + (AW + 1)'(r1_off_r[s]);
+      slot[s] = s_ext[AW-1:0];
+      we[s]   = r1_vld_r[s] && !full_b && (wrap_r || !s_ext[AW]);
+    end
+  end
+
+  assign n_we   = LBW'($countones(we));
+  assign n_lf   = r1_n_r - n_we;
+  assign n_last = LBW'($countones(r1_last));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,75 +231,79 @@ module ita_obs_trace
       full_r      <= 1'b0;
       written_r   <= '0;
       lost_full_r <= '0;
-      lost_busy_r <= '0;
       complete_r  <= '0;
       irq_r       <= 1'b0;
       irq_pend_r  <= '0;
     end else begin
-      // One pulse per LAST record: the second of two merged in one cycle pulses a cycle
-      // later.
+      // One pulse per LAST record: those of one cycle after the first pulse a cycle apart.
       irq_r       <= (n_last != '0) || (irq_pend_r != '0);
-      irq_pend_r  <= irq_pend_r + 8'(n_last) - 8'((n_last != '0) || (irq_pend_r != '0));
-      wptr_r      <= wptr_b + AW'(n_we);
+      irq_pend_r  <= irq_pend_r + PW'(n_last) - PW'((n_last != '0) || (irq_pend_r != '0));
+      // Stop mode ends at slot 0 with every slot written (FULL); wrap mode goes round.
+      wptr_r      <= full_b ? wptr_b : (end_hit && !wrap_r) ? '0 : sum_n[AW-1:0];
       wrapped_r   <= wrapped_b || (end_hit && wrap_r);
       full_r      <= full_b || (end_hit && !wrap_r);
-      written_r   <= sat_add(written_b, LBW'(n_we));
-      lost_full_r <= sat_add(lost_full_b, LBW'(n_lf));
-      lost_busy_r <= sat_add(lost_busy_b, lb_cnt_r);
-      complete_r  <= sat_add(complete_b, LBW'(n_last));
+      written_r   <= sat_add(written_b, n_we);
+      lost_full_r <= sat_add(lost_full_b, n_lf);
+      complete_r  <= sat_add(complete_b, n_last);
     end
   end
 
   assign o_irq_trace = irq_r;
 
   // -----------------------------------------------------------------------------------------
-  // Record RAM: two banks, even and odd slots, so that two consecutive slots are written in
-  // one cycle (one per bank); the read ports serve table access only.
+  // Record RAM: NB banks, slot bits BW-1:0 the bank. The records of one cycle take the
+  // consecutive slots from WPTR, so bank b takes the slot among WPTR .. WPTR + NB - 1 whose
+  // low bits are b: its word is WPTR's, or the next one for the banks below WPTR's. The read
+  // ports serve table access only.
   // -----------------------------------------------------------------------------------------
-  logic          ram_re;
-  logic [AW-1:0] ram_raddr;
-  logic [RW-1:0] ram_rdata;
-  logic [   1:0] bank_we;
-  logic [AW-2:0] bank_waddr                        [2];
-  logic [RW-1:0] bank_wdata                        [2];
-  logic [RW-1:0] bank_rdata                        [2];
-  logic          rd_odd_r;  // the slot read is odd
+  logic                     ram_re;
+  logic [   AW-1:0]         ram_raddr;
+  logic [   RW-1:0]         ram_rdata;
+  logic [   NB-1:0][NS-1:0] bank_sel;  // tap s writes bank b
+  logic [   NB-1:0]         bank_we;
+  logic [AW-BW-1:0]         bank_waddr                          [NB];
+  logic [   RW-1:0]         bank_wdata                          [NB];
+  logic [   RW-1:0]         bank_rdata                          [NB];
+  logic [   BW-1:0]         rd_bank_r;  // bank of the slot read
 
   always_comb begin : p_bank_wr
-    for (int unsigned k = 0; k < 2; k++) begin
-      bank_we[k]    = 1'b0;
-      bank_waddr[k] = slot0[AW-1:1];
-      bank_wdata[k] = m0_rec_r;
-      if (we0 && (slot0[0] == k[0])) begin
-        bank_we[k] = 1'b1;
-      end else if (we1 && (slot1[0] == k[0])) begin
-        bank_we[k]    = 1'b1;
-        bank_waddr[k] = slot1[AW-1:1];
-        bank_wdata[k] = m1_rec_r;
+    for (int unsigned b = 0; b < NB; b++) begin
+      logic [SW-1:0] stage;
+      logic [FW-1:0] rec;
+      stage = '0;
+      rec   = '0;
+      for (int unsigned s = 0; s < NS; s++) begin
+        bank_sel[b][s] = we[s] && (slot[s][BW-1:0] == BW'(b));
+        stage |= bank_sel[b][s] ? SW'(s) : '0;
+        rec |= bank_sel[b][s] ? r1_rec_r[s] : '0;
       end
+      // Power-up: no write before the reset has set the registers.
+      bank_we[b]    = i_rst_n && (bank_sel[b] != '0);
+      bank_waddr[b] = wptr_b[AW-1:BW] + (AW - BW)'(BW'(b) < wptr_b[BW-1:0]);
+      bank_wdata[b] = {stage, rec, r1_ts_r};
     end
   end
 
-  for (genvar k = 0; k < 2; k++) begin : g_bank
+  for (genvar b = 0; b < NB; b++) begin : g_bank
     ita_ram_1r1w #(
         .W(RW),
-        .D(D / 2)
+        .D(BD)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_re   (ram_re),
-        .i_raddr(ram_raddr[AW-1:1]),
-        .o_rdata(bank_rdata[k]),
-        .i_we   (bank_we[k]),
-        .i_waddr(bank_waddr[k]),
-        .i_wdata(bank_wdata[k])
+        .i_re   (ram_re && (ram_raddr[BW-1:0] == BW'(b))),
+        .i_raddr(ram_raddr[AW-1:BW]),
+        .o_rdata(bank_rdata[b]),
+        .i_we   (bank_we[b]),
+        .i_waddr(bank_waddr[b]),
+        .i_wdata(bank_wdata[b])
     );
   end
 
   always_ff @(posedge i_clk) begin
-    if (ram_re) rd_odd_r <= ram_raddr[0];
+    if (ram_re) rd_bank_r <= ram_raddr[BW-1:0];
   end
 
-  assign ram_rdata = rd_odd_r ? bank_rdata[1] : bank_rdata[0];
+  assign ram_rdata = bank_rdata[rd_bank_r];
 
   // -----------------------------------------------------------------------------------------
   // Table access. Cycle 0: decode, register. Cycle 1: RAM read, control write, clear, status
@@ -444,7 +396,8 @@ module ita_obs_trace
         fix_rdata[ST_FULL_BIT]          = full_r;
         fix_rdata[ST_WRITTEN_LSB+:CW]   = written_r;
         fix_rdata[ST_LOST_FULL_LSB+:CW] = lost_full_r;
-        fix_rdata[ST_LOST_BUSY_LSB+:CW] = lost_busy_r;
+        // LOST_BUSY: no record waits for room (R1 takes every record), so none is lost.
+        fix_rdata[ST_LOST_BUSY_LSB+:CW] = '0;
       end
       ENT_COUNT: fix_rdata[CW-1:0] = complete_r;
       default:   ;
@@ -512,41 +465,32 @@ module ita_obs_trace
   // -----------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------
-  for (genvar s = 0; s < NS; s++) begin : g_fifo_chk
-    a_pop_nonempty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) f_pop[s] |-> f_rvalid[s])
-    else $error("ita_obs_trace: stage %0d FIFO read while empty", s);
+  // The slots of one cycle are consecutive and fewer than the banks: each bank takes at most
+  // one record, and every record written goes to exactly one bank.
+  for (genvar b = 0; b < NB; b++) begin : g_bank_chk
+    a_bank_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_sel[b]))
+    else $error("ita_obs_trace: two records for bank %0d in one cycle", b);
   end
 
-  a_gnt_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      gnt0
-  ) && $onehot0(
-      gnt1
-  ) && ((gnt0 & gnt1) == '0))
-  else $error("ita_obs_trace: merge grants not one-hot, or one FIFO granted twice");
-  a_gnt_vld :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt0_vld == (f_rvalid != '0))
-  else $error("ita_obs_trace: merge idle with a record waiting, or granted without one");
-  a_gnt1_vld :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt1_vld == ($countones(f_rvalid) >= 2))
-  else $error("ita_obs_trace: second merge grant idle with two records waiting");
-  a_gnt_idx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!gnt0_vld || gnt0[gnt0_idx]) && (!gnt1_vld || gnt1[gnt1_idx]))
-  else $error("ita_obs_trace: merge grant index does not match the grant");
-  a_m1_with_m0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) m1_vld_r |-> m0_vld_r)
-  else $error("ita_obs_trace: second merge register without the first");
-  a_bank_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (32'(bank_we[0]) + 32'(bank_we[1])) == 32'(n_we))
-  else $error("ita_obs_trace: a record write lost between the two banks");
+  for (genvar t = 0; t < NS; t++) begin : g_slot_chk
+    a_slot_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) we[t] |->
+        bank_sel[slot[t][BW-1:0]][t] && (bank_waddr[slot[t][BW-1:0]] == slot[t][AW-1:BW]))
+    else $error("ita_obs_trace: record of stage %0d not written at its slot", t);
+  end
+
+  a_bank_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(bank_we)) == 32'(n_we))
+  else $error("ita_obs_trace: a record write lost between the banks");
+  a_r1_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(r1_n_r) == 32'($countones(r1_vld_r)))
+  else $error("ita_obs_trace: record count of the cycle differs from its records");
   a_stop_no_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r && !clr_go |-> (n_we == '0))
   else $error("ita_obs_trace: record written in stop mode with every slot written");
   a_irq_pend :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_pend_r != '1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_pend_r < {PW{1'b1}} - PW'(NS))
   else $error("ita_obs_trace: interrupt pulses due beyond their counter");
   a_wptr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wptr_r) < D)
@@ -559,8 +503,8 @@ module ita_obs_trace
   else $error("ita_obs_trace: response bus not zero outside a response");
 
   // Conservation of records, counted independently of the status counters: every record
-  // taken from a tap is in a stage FIFO, in the merge register, written, or counted lost.
-  // Checked while no status counter can have saturated.
+  // offered by a tap while EN is 1 is in R1, written, or counted in LOST_FULL (so LOST_BUSY,
+  // which reads 0, is right). Checked while no status counter can have saturated.
 `ifndef SYNTHESIS
   int unsigned chk_taken;
   int unsigned chk_written;
@@ -568,13 +512,7 @@ module ita_obs_trace
   int unsigned chk_held;
   bit          chk_on;
 
-  always_comb begin : p_chk_held
-    chk_held = 0;
-    for (int unsigned s = 0; s < NS; s++) begin
-      chk_held += 32'(f_count[s]);
-    end
-    chk_held += 32'(m0_vld_r) + 32'(m1_vld_r);
-  end
+  assign chk_held = 32'($countones(r1_vld_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -583,17 +521,16 @@ module ita_obs_trace
       chk_lost    <= 0;
       chk_on      <= 1'b1;
     end else begin
-      // A clear restarts the counts with the records held at that cycle.
+      // A clear restarts the counts with the records of R1 at that cycle, which are written
+      // or lost after the clear (as the status counters count them).
       if (clr_go) begin
-        // The record of the merge register and the FIFO-full losses of this and of the
-        // previous cycle are counted after the clear (as the status counters do).
-        chk_taken   <= chk_held + 32'($countones(tap_vld)) + 32'(lb_cnt_r);
+        chk_taken   <= chk_held + 32'($countones(tap_vld));
         chk_written <= 32'(n_we);
-        chk_lost    <= 32'($countones(lost_busy)) + 32'(lb_cnt_r) + 32'(n_lf);
+        chk_lost    <= 32'(n_lf);
       end else begin
         chk_taken   <= chk_taken + 32'($countones(tap_vld));
         chk_written <= chk_written + 32'(n_we);
-        chk_lost    <= chk_lost + 32'($countones(lost_busy)) + 32'(n_lf);
+        chk_lost    <= chk_lost + 32'(n_lf);
       end
       if (chk_taken > 32'h7fff_0000) chk_on <= 1'b0;
     end
@@ -605,8 +542,7 @@ module ita_obs_trace
   else $error("ita_obs_trace: a record was lost without being counted");
   a_counts_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_on |->
-      (32'(written_r) == chk_written) && (32'(lost_full_r) + 32'(lost_busy_r) + 32'(lb_cnt_r) ==
-      chk_lost))
+      (32'(written_r) == chk_written) && (32'(lost_full_r) == chk_lost))
   else $error("ita_obs_trace: status counts differ from the records written and lost");
 `endif
 

@@ -22,7 +22,8 @@
 //     after its join, while events run on every class (snapshot reads against the model),
 //     later matches take none; a reset in the middle.
 //   +rounds=N (one-shot and wrap rounds)
-//   * more frames between first word and join than spare slots: NOREC_SLOT, the gap in SEQ.
+//   * the most frames between first word and join that the bench drives (30, every one
+//     matching, every word and parse result before the first join): NOREC_SLOT 0, no gap.
 // Not covered: changes of the trigger words while frames are in flight, MATCHED after
 // STOPPED (see the bench's test plan).
 class ita_obs_test_cap extends ita_obs_test_bank_base;
@@ -96,7 +97,7 @@ class ita_obs_test_cap extends ita_obs_test_bank_base;
     void'($value$plusargs("rounds=%d", rounds));
     ncap = vif.capture;
     nt = (ncap >= 64) ? 4 : 2;  // the chapter: Edge-switch 4 words, Lab-min 2
-    nspare = (ncap >= 64) ? 32 : 8;  // Edge-switch 32, Lab-min 8
+    nspare = 32;  // the chapter: DESC_CREDITS (32) in both configurations
     cb = vif.core_w / 8;
     nports = nports_all - 1;
     meta = new[ncap];
@@ -693,9 +694,8 @@ class ita_obs_test_cap extends ita_obs_test_bank_base;
     status_check();
     check(written == 40, "a word with mask zero did not match every frame");
     entries_check(20);
-    // More frames between first word and join than spare slots (Lab-min: 12 frames, 8
-    // spare slots; Edge-switch: 30 frames, 32 slots): the frames after the spare slots are
-    // counted in NOREC_SLOT and leave a gap in SEQ; then every slot is free again
+    // Many matching frames between first word and join (30 frames, 32 spare slots in both
+    // configurations): every one recorded, NOREC_SLOT 0; then every slot is free again
     ctrl_write(1'b1, 1'b1, 1'b0, 4'b0001, 1'b1);
     batch((nspare + 4 > 30) ? 30 : nspare + 4, 0, 1'b0, 1'b1);
     status_check();

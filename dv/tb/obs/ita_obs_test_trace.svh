@@ -10,21 +10,20 @@
 //     LAST, VALID, TS = i_ts of the cycle the record is on its tap), WPTR, WRITTEN, COUNT;
 //   * stop mode filled past the last slot: FULL, LOST_FULL, the first slots kept;
 //   * clear: STATUS, COUNT and every slot's VALID back to zero; EN 0: taps ignored;
-//   * bursts on several or all taps in the same cycles, 1 to 4 cycles long (a stage FIFO of
-//     four entries loses nothing): every record written once, the records of each stage in
-//     their order; bursts on all taps of 6 to 9 cycles: LOST_BUSY above zero and every
-//     record written or counted (records offered = WRITTEN + LOST_BUSY), the written ones in
-//     stage order, COMPLETE equal to the LAST records written;
+//   * bursts on several or all taps in the same cycles, 1 to 4 cycles long: every record
+//     written once, the records of each stage in their order; bursts on all taps of 6 to 9
+//     cycles (wrap mode, more records than slots on Lab-min): nothing lost (LOST_BUSY 0,
+//     WRITTEN = records offered), each slot the newest record of the slot order (cycles in
+//     order, the records of one cycle in stage order), COMPLETE the LAST records offered;
 //   * stop mode with one slot left and two records in one cycle: one written, one in
 //     LOST_FULL;
 //   * wrap mode past two rounds: WRAPPED, no LOST_FULL, WPTR, each slot the newest record
 //     written to it;
 //   * IRQ_OBS_TRACE: one pulse per record with LAST merged (written or counted in
-//     LOST_FULL), also in bursts, none for records lost to a full stage FIFO; COMPLETE counts
-//     them;
+//     LOST_FULL), also in bursts; COMPLETE counts them;
 //   * a reset in the middle: every register back to its reset value.
-// The order in which the merge writes records that arrive within a few cycles of each other
-// is not given by the chapter; only the per-stage order and the set are checked there.
+// The slot order (cycles in order, the records of one cycle in stage order) is checked exactly
+// in the long bursts; elsewhere the per-stage order and the set.
 class ita_obs_test_trace extends ita_obs_test_bank_base;
   localparam logic [7:0] TBL_TRC_CTRL = 8'h9C;
   localparam logic [7:0] TBL_TRC_REC = 8'h9D;
@@ -331,27 +330,24 @@ class ita_obs_test_trace extends ita_obs_test_bank_base;
       check_set(offered.size());
       pulses_check(lasts(0, offered.size()));
     end
-    // Bursts of 6 to 9 cycles on every tap (wrap mode): records lost to full stage FIFOs
-    // (66 or more records, at most two merged per cycle, 44 held in the FIFOs)
+    // Bursts of 6 to 9 cycles on every tap (wrap mode): 66 or more records, eleven in each
+    // cycle; nothing lost, every slot the newest record of its place in the slot order
     for (int k = 0; k < 8; k++) begin
-      int unsigned lw;
       ctrl_write(1'b1, 1'b1, 1'b1);
       burst(6 + $urandom % 4, 1'b1);
       status_get(w, lb, cp);
       n_burst_lost += lb;
-      check(lb > 0 && w + lb == offered.size(), $sformatf(
-            "burst of %0d records: WRITTEN %0d + LOST_BUSY %0d", offered.size(), w, lb));
-      if (w <= nrec) begin
-        check_set(w);
-        lw = 0;
-        for (int i = 0; i < int'(w); i++) begin
-          logic [127:0] x;
-          slot_read(i, x);
-          if (x[84]) lw++;
-        end
-        check(cp == lw, $sformatf("COMPLETE %0d, %0d records with LAST written", cp, lw));
-        pulses_check(lw);
+      check(lb == 0 && w == offered.size(), $sformatf(
+            "burst of %0d records: WRITTEN %0d, LOST_BUSY %0d", offered.size(), w, lb));
+      if (w <= nrec) check_set(w);
+      for (int i = 0; i < int'(nrec) && i < int'(w); i++) begin
+        int j;
+        j = int'(w) - 1 - ((int'(w) - 1 - i) % int'(nrec));
+        slot_check(i, 1'b1, offered[j]);
       end
+      check(cp == lasts(0, offered.size()), $sformatf(
+            "COMPLETE %0d, %0d records with LAST offered", cp, lasts(0, offered.size())));
+      pulses_check(lasts(0, offered.size()));
     end
     // Stop mode with one slot left: two records in one cycle, one written, one in LOST_FULL
     for (int k = 0; k < 4; k++) begin
@@ -403,6 +399,6 @@ class ita_obs_test_trace extends ita_obs_test_bank_base;
     check_stop_slots();
     $display("trace: %0d slot checks, %0d records lost in long bursts, %0d interrupts", n_slot_chk,
              n_burst_lost, n_irq);
-    check(n_burst_lost > 0, "no record lost in the long bursts");
+    check(n_burst_lost == 0, "records lost in the long bursts");
   endtask
 endclass : ita_obs_test_trace
