@@ -18,11 +18,14 @@ beats and the port clocks; the CPU port's frames get the trap header. See `Edito
 
 Files: ``ita_ped_pkg.sv`` (stage record, FIFO entry types, rate rule, trap header layout,
 descriptor check, next-hop rewrite half, edit plan), ``ita_ped.sv`` (top: read arbitration,
-read tag pipeline, next-hop table and its table access), ``ita_ped_txev.sv`` (transmit
+read tag pipeline, next-hop table and its table access), ``ita_ped_side.sv`` (side RAM of
+the descriptors), ``ita_ped_txev.sv`` (transmit
 event merge, drop event queue, transmit trace table and record), ``ita_ped_rdctx.sv``
-(read context of one port), ``ita_ped_edit.sv`` (editor: IP edits, header snapshot, rotator,
-merge, rebuilt header), ``ita_ped_hdr.sv`` (rebuilt part of the header), ``ita_ped_disp.sv``
+(read context of one port), ``ita_ped_edit.sv`` (editor: IP edits, plan RAM, header
+snapshot, rotator, merge, rebuilt header), ``ita_ped_hdr.sv`` (rebuilt part of the
+header), ``ita_ped_disp.sv``
 (dispatcher), ``ita_ped_eport.sv`` (egress path of one port and its transmit records),
+``ita_ped_egq.sv`` (Lab-min core-side egress FIFO on a RAM, its read register the head),
 ``ita_ped_nh_ram.sv`` (one half of the next-hop table), ``ita_ped_gearbox.sv`` (core
 width to 64 bits, trap header insertion), ``ita_ped_tx.sv`` (transmit side in the port
 clock, transmit record).
@@ -42,7 +45,13 @@ Function
   trace fields, timestamps) goes to its port's read context. The context holds a descriptor
   FIFO of ``PED_DESC_SLOTS`` (2) frames; the scheduler holds one credit per slot, so it never
   overflows. A context that is idle with an empty FIFO takes an arriving descriptor directly.
-  Each descriptor moved into the context frees a slot: ``o_credit_ret[p]`` pulses.
+  Each descriptor moved into the context frees a slot: ``o_credit_ret[p]`` pulses. The
+  context keeps the fields of the walk (head cell, cell count, length, multicast flag),
+  whether the frame is routed and its next hop, and the trace fields, in the configuration's
+  bits (``ita_ped_pkg::desc_trim``); the side fields (a MAC port's VLAN operations, headers
+  present and network header offset; the CPU port's trap header fields) are written into the
+  side RAM at the port's next entry as the response arrives, read with the frame's first
+  read in read tag stage 0 and joined to its descriptor in stage 1 (see `Storage`_).
 * **Frame walk.** The context issues one read per core word of the frame:
   ``ceil(len / core_bytes)`` reads, in cell order, ``words_per_cell`` words per cell (1 on
   Edge-switch, 4 on Lab-min; the last cell may use fewer). The first cell is the head cell;
@@ -359,9 +368,10 @@ Credits and line rate
   four words in it are about 10 bytes per cycle against the 5 bytes per cycle a port
   drains. ``eg_words(CFG)`` is two cells, at least four words; where a cell
   has four or more words (Lab-min) it is ``EG_RAM_WORDS`` = 16 words (four cells), so that
-  the FIFO is a RAM array (``ita_ram_fifo`` on ``ita_ram_1r1w``) of a depth that the RAM
+  the FIFO is a RAM array (``ita_ped_egq`` on ``ita_ram_1r1w``) of a depth that the RAM
   wrapper maps into register-file tiles, instead of eight words of flops and their read
-  multiplexer; the larger credit count only adds slack to the round trip.
+  multiplexer; the larger credit count only adds slack to the round trip (the RAM FIFO's
+  one cycle more from write to head included).
 * **Descriptor slots.** See :doc:`sch`, "Credits sizing and line rate": a slot returns to
   the scheduler within 13 cycles on Edge-switch, two slots give two frames per 13 cycles,
   and a port takes one 64-byte frame per 12.8 cycles.
@@ -385,7 +395,8 @@ manager delays every grant that would have come in its cycle by one cycle (at mo
    * - read request to data
      - ``BM_RD_LAT`` (3)
      - BM
-   * - next-hop read (read tag stage 0), edit plan (stage 1, registered into stage 2)
+   * - next-hop and side RAM reads (read tag stage 0), edit plan (stage 1, written into the
+       editor's plan RAM; its IP field positions and bubbles registered into stage 2)
      - inside ``BM_RD_LAT``
      - needs ``BM_RD_LAT`` >= 2 (checked at elaboration)
    * - data to editor output
@@ -413,10 +424,11 @@ manager delays every grant that would have come in its cycle by one cycle (at mo
        it (4 cycles after its grant); then one cycle per bubble; then load and request. A
        discarded frame has no plan and no bubbles: 1
    * - egress FIFO write to first beat into the transmit FIFO
-     - 1
-     - FIFO head (first-word fall-through; on Lab-min the ``ita_ram_fifo`` output buffer,
-       which an empty FIFO's push reaches directly), from which the gearbox selects the
-       beat; 1 beat per cycle after
+     - 1 (Edge-switch), 2 (Lab-min)
+     - FIFO head, from which the gearbox selects the beat: first-word fall-through of the
+       flop FIFO (Edge-switch); on Lab-min the read register of the FIFO's RAM
+       (``ita_ped_egq``), which reads a word in the cycle after its write; 1 beat per cycle
+       after, a popped word's successor in the next cycle
    * - commit to first beat visible in the port clock
      - 1 core cycle + 3 to 4 port cycles
      - ``ita_async_fifo``; commit after 16 beats (Edge-switch) or at the frame's last beat
@@ -465,7 +477,10 @@ Throughput: one cell read per cycle over all ports; one word per cycle through t
 boundary and the dispatcher; per port one beat per core cycle from the gearbox, one per port
 cycle out of the transmit FIFO.
 
-Timing paths. The longest is the load-cycle request: the queue manager's response register,
+Timing paths. The side RAM and the next-hop RAM are read in read tag stage 0; their words
+(register-file tile outputs) feed the edit plan in stage 1, which goes into the write port
+of the editor's plan RAM. The longest is the load-cycle request: the queue manager's
+response register,
 a 4-bit port compare, the load select (descriptor FIFO head or response), the request
 condition, the round robin over ``all_ports`` requests (a 9-bit carry chain on Edge-switch),
 a one-hot select of pointer and read tag, the request and tag registers; in parallel the
@@ -479,10 +494,11 @@ Edge-switch) into the transmit FIFO RAM. None of them holds more than one 14-bit
 Storage
 -------
 
-All FIFOs are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
+All FIFOs but one are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
 ``ita_async_fifo``, and so is the transmit record crossing's; the Lab-min core-side egress
-FIFO is ``ita_ram_fifo`` (a ``ita_ram_1r1w`` of 16 words behind a two-entry output buffer);
-the others are flop FIFOs (``ita_sync_fifo``).
+FIFO is ``ita_ped_egq``, a ``ita_ram_1r1w`` of 16 words whose read register is the FIFO head
+(the gearbox selects its beats from it; no output buffer of flops); the others are flop
+FIFOs (``ita_sync_fifo``).
 
 .. list-table::
    :header-rows: 1
@@ -494,22 +510,31 @@ the others are flop FIFOs (``ita_sync_fifo``).
      - access
    * - descriptor FIFO
      - port
-     - 2 x 171 bits (``ped_desc_t``: the fields of ``qm_pkt_t``, 267 bits, that the unit
-       uses); in a MAC port's context the trap header's fields (ingress port, trap and drop
-       reasons, ingress timestamp) are zero, in the CPU port's the edit's fields (rewrite,
-       headers present, network header offset), so no context stores what its port does
-       not use
-     - 2 x 171 (likewise)
+     - 2 x ``ped_desc_t`` (174 bits: the fields of ``qm_pkt_t``, 267 bits, that the unit
+       uses, and the side RAM entry), of which a context keeps the walk, routing and trace
+       fields and the side RAM entry (``desc_trim``): head cell, cell count and length in
+       the configuration's bits (``ptr_bits()`` = 14, ``ncell_bits()`` = 10,
+       ``len_bits()`` = 14), next hop 12 bits; the other bits are zero, and synthesis
+       removes their flops
+     - likewise, with ``ptr_bits()`` = 8, ``ncell_bits()`` = 7, ``len_bits()`` = 12 and a
+       next hop of 4 bits
      - 1 write, 1 read per cycle
+   * - side RAM (``ita_ped_side``; ``SIDE_W`` = 51 bits: a MAC port's VLAN operations and VIDs, headers
+       present, network header offset; or the CPU port's ingress port, trap and drop
+       reasons, ingress timestamp), at {port, entry}, 8 entries per port
+     - unit
+     - 128 x 51 (RAM)
+     - 64 x 51 (RAM)
+     - 1 write per dequeue response, 1 read per frame (its first read)
    * - core-side egress FIFO
      - port
      - 4 x 521 (word + 9-bit control), flops
-     - 16 x 137 (RAM array) and a two-entry output buffer
+     - 16 x 137 (RAM array, its read register the head)
      - 1 write, 1 read per cycle
    * - trap header FIFO (``hdr_slots()``)
      - CPU port
      - 4 x 128
-     - 8 x 128
+     - 4 x 128
      - 1 write, 1 read per frame
    * - transmit record crossing (``ita_async_fifo``)
      - port
@@ -533,7 +558,8 @@ the others are flop FIFOs (``ita_sync_fifo``).
      - 1 write, 1 read per cycle
    * - read tag pipeline
      - unit
-     - (``BM_RD_LAT`` + 1) x the read tag; stages 2 and up also the plan
+     - (``BM_RD_LAT`` + 1) x the read tag; stages 2 and up also the plan's IP field
+       positions and bubble count (``ped_plan_ip_t``, 13 bits)
      - same
      - shift register
    * - next-hop rewrite half (``ita_ped_nh_ram``)
@@ -542,20 +568,57 @@ the others are flop FIFOs (``ita_sync_fifo``).
      - 16 x 97 and 16 x 70, each split at the 46-bit register-file tile width: 16 x 92 and
        16 x 5, 16 x 46 and 16 x 24 (two ``ita_ram_1r1w`` each)
      - 1 read (first word of a routed frame, or table read), 1 write (table write, sweep)
-   * - editor state
+   * - editor plan RAM (``ped_plan_t``), at {port, entry}, ``plan_frames()`` = 4 entries per
+       port
+     - unit
+     - 64 x 274 (RAM)
+     - 32 x 274 (RAM)
+     - 1 write per frame (read tag stage 1), 1 read per slot (editor input)
+   * - editor header snapshot, at {port, entry}
+     - unit
+     - 64 x 256 (RAM)
+     - 2 x 32 x 128 (one RAM per input word of the snapshot)
+     - 1 write per frame and part (its slot), 1 read per slot (editor input)
+   * - editor previous-word RAM, at {port, entry}
+     - unit
+     - 64 x 512 (previous rotated word; RAM) and a 512-bit forwarding register
+     - 32 x 256 (previous two rotated words; RAM) and a 256-bit forwarding register
+     - 1 read per slot (stage B), 1 write per slot (stage C)
+   * - editor state per port
      - port
-     - plan, header snapshot 32 bytes, previous rotated word (64 bytes), slot count, TTL flag
-     - plan, header snapshot 32 bytes, previous two rotated words (2 x 16 bytes), slot count,
-       TTL flag
+     - IP field positions (``ped_plan_ip_t``), slot count, TTL flag and TTL written
+     - same
      - read and written in the stage that uses it
 
 The Lab-min transmit FIFOs (35,840 bits each) are above 4,096 bits and map to macro tiles
-through the RAM wrapper, as do the Edge-switch next-hop RAMs. The Lab-min egress FIFO RAMs
-(16 x 137, 2,192 bits) have the 16 words at which the synthesis RAM map considers
-register-file tiles, and take them where the map finds the tiles smaller than flops (three
-32 x 46 tiles against 2,192 flops: it does); the Lab-min next-hop RAMs (16 x 97 and 16 x 70)
-have 16 words too but stay in flops by the same rule (their tiles are not small enough), as
-does every array below 16 words.
+through the RAM wrapper, as do the Edge-switch next-hop RAMs and the editor's plan and
+previous-word RAMs of both configurations (and the Edge-switch header snapshot). The Lab-min
+egress FIFO RAMs (16 x 137, 2,192 bits) have the 16 words at which the synthesis RAM map
+considers register-file tiles, and take them where the map finds the tiles smaller than
+flops (three 32 x 46 tiles against 2,192 flops: it does), as do the Lab-min snapshot RAMs
+(32 x 128: three tiles each); the Lab-min next-hop RAMs (16 x 97 and 16 x 70) have 16 words
+too but stay in flops by the same rule (their tiles are not small enough), as does every
+array below 16 words.
+
+The side RAM gives each dequeued descriptor the port's next of 8 entries in turn; a port's
+descriptors from their dequeue response to their first read are at most the two in its
+descriptor FIFO (the scheduler's credits) and the frame its context walks, so an entry is
+read before it is written again (asserted, ``a_side_free`` and ``a_side_live``); 8 entries
+per port leave room beyond those three (a first read's entry is read in read tag stage 0,
+up to two cycles after its grant). The array is one register-file tile (64 x 64 on Lab-min,
+128 x 64 on Edge-switch).
+
+The editor keeps a frame's plan, snapshot and previous words at the frame's entry
+{port, entry} rather than per port: the sent frames of a port take ``plan_frames()`` entries
+in turn (``ped_word_t.pidx``, counted by the read context), so a frame's entry is not
+written again before its last slot has read it (``ita_ped_pkg``, ``plan_frames()``: each
+frame takes one grant or more, and frame f + E is written at least two cycles after its
+first grant, E or more cycles after frame f's last grant, whose read is ``BM_RD_LAT`` + 1
+cycles after that grant; with E >= ``BM_RD_LAT`` the write comes later; asserted,
+``a_plan_free`` and ``a_plan_live``). The entries per port are four for ``BM_RD_LAT`` = 3:
+the entries are the rows of the register-file tiles that per-port arrays of five or nine
+words would leave below the RAM map's depth, so the arrays become tiles instead of flops and
+their per-port read multiplexers.
 
 Editor
 ------
@@ -563,8 +626,9 @@ Editor
 The editor (``ita_ped_edit``) takes the words that BM returns, one per cycle, interleaved
 between ports in any order, and hands the edited frame to the dispatcher one word per
 cycle, in order per port, at a fixed latency. Everything it keeps between two words of a
-frame is kept per port. This section is the byte-level definition of every edit; the
-reference model and the editor testbench are written from it.
+frame is kept per port or at the frame's entry of its port (see `Storage`_). This section
+is the byte-level definition of every edit; the reference model and the editor testbench
+are written from it.
 
 Conventions. Byte *i* of a frame is the *i*-th byte on the wire (FCS excluded); byte 0 is
 bits 7:0 of the first core word (BM stores every frame from byte 0 of its first cell).
@@ -736,9 +800,11 @@ rotated towards higher byte positions by r bytes (r mod CB).
   than two inputs per byte. The stages are split over two pipeline stages on Edge-switch.
   A rotation is a function of one word, so words of different ports follow each other
   through it without state.
-* **Merge.** Per port the last one (Edge-switch) or two (Lab-min) rotated words are kept.
-  The output word takes bytes j < r (4-byte units) from the earlier and j >= r from the
-  later of its two input words.
+* **Merge.** For each frame the last one (Edge-switch) or two (Lab-min) rotated words are
+  kept (the previous-word RAM, see `Storage`_). The output word takes bytes j < r (4-byte
+  units) from the earlier and j >= r from the later of its two input words. A frame's first
+  slot has no earlier word of its own; the bytes it would take from one lie below
+  ``P_out`` (``delta`` < ``P_out``, since ``P_in`` >= 14) and are overlaid by the header.
 * **Header overlay.** Output bytes below ``P_out`` are the rebuilt part (above).
 * **Delay.** A slot of the frame is one input word or one *bubble* (below). Slot s emits
   output word k = s - d. d = 0: each word is emitted with its own slot. d = 1: each output
@@ -878,7 +944,8 @@ Egress path
   one, 64 data bits. Commit: with every beat from the ``CT_START_BEATS``-th beat of the frame
   on and with the last beat (cut-through), or with the last beat only (store-and-forward).
 * ``ita_async_fifo`` in packet mode (commit; rewind unused).
-* ``ita_ped_tx`` in the port clock reads beats into a two-entry output slice and drives the
+* ``ita_ped_tx`` in the port clock reads beats into a two-entry output slice (which holds
+  each beat's byte count; ``tkeep`` is decoded from it after the slice) and drives the
   AXI4-Stream signals from it; it holds a frame's first beat while pause is high. It forms
   the frame's transmit record (below).
 
@@ -1002,8 +1069,10 @@ Assertions
 ----------
 
 ``ita_ped``: response aligned with the read tags (``a_rsp_aligned``) and for the same port
-(``a_rsp_port``), dequeue port in range, read pointer inside the buffer, grant index matches
-the grant, no read on ``o_rd_req`` in the
+(``a_rsp_port``), dequeue port in range, read pointer inside the buffer, the dequeue
+response's head cell and length and every arriving next-cell pointer within the
+configuration's bits that the read contexts keep (``a_deq_in_cfg``, ``a_next_in_cfg``),
+grant index matches the grant, no read on ``o_rd_req`` in the
 cycle after a read hold (``a_hold_no_read``), and the premises of the rate rule: per port
 ``a_rd_wait_bound`` (a requesting context is granted within ``all_ports - 1`` cycles without
 a hold) and ``a_hold_gap`` (read holds at least ``BM_HOLD_GAP`` cycles apart, a check of the
@@ -1018,9 +1087,15 @@ The next-hop table: a table read waits at most its claim time and two cycles
 ``a_rsp_aligned``); claim cycles count like holds in ``a_rd_wait_bound``. Elaboration:
 ``BM_RD_LAT`` of 2 to 8, ``NHOPS`` a power of two. ``ita_ped_rdctx`` also: the plan comes
 once per walk of a sent frame (``a_plan_in_walk``), no read left in the bubble tail.
-``ita_ped_edit``: slot port in range, the merge never needs a word the configuration does
+``ita_ped_side``: an entry never written while its descriptor waits, every first read
+finding its entry written (``a_side_free``, ``a_side_live``; the flags exist in simulation
+only). ``ita_ped_edit``: slot port in range, the merge never needs a word the configuration does
 not keep (``a_msel_prev2``), slot credits one-hot and never with a written word, no bubble
-as a first slot. ``ita_ped_eport``: no credit taken with none left.
+as a first slot, a plan RAM entry never written while its frame has slots to come
+(``a_plan_free``) and every slot of a sent frame reading an entry in use (``a_plan_live``;
+the flags behind both exist in simulation only). ``ita_ped_egq``: no pop without a head, no
+push into a full FIFO, count equal to the words held, head stable until popped.
+``ita_ped_eport``: no credit taken with none left.
 ``ita_ped_disp``: write strobe one-hot, port in range. ``ita_ped_eport``: egress FIFO never
 overflows, credits plus occupancy never exceed the depth, header FIFO never overflows (CPU),
 transmit FIFO depth against the threshold or the largest frame (elaboration).
@@ -1045,7 +1120,59 @@ within half the sequence number's range. The common cells add theirs
 What was run
 ------------
 
-This revision (transmit event merge, drop event queue and transmit trace record moved from
+This revision (Lab-min size: the core-side egress FIFO's head from its RAM's read register
+(``ita_ped_egq``); the editor's plan, header snapshot and previous words in RAMs at the
+frame's entry of its port; the descriptors' side fields in the side RAM until the frame's
+first read (``ita_ped_side``); descriptor fields, pointers and counters in the
+configuration's bits; a trap
+header FIFO of four entries; the transmit side's slice with the beat's byte count instead
+of ``tkeep``), with its results:
+
+* ``make BUILD=<dir> JOBS=2 synth-unit UNIT=ped UNIT_STEP=synth ITA_CFG=lab`` (the line of
+  ``syn/unit/summary.sh``), each step on the work tree of this revision as it then stood
+  (the other units' files as their owners had them): before these changes 75,137 cells,
+  13,216 flip-flops, 61 macros, 23,808.8 um2; egress FIFO head from the RAM, plan RAM,
+  configuration's bits of the head cell and length 56,566 cells (10,121 flip-flops, 67
+  macros); with the snapshot and previous-word RAMs and four trap header entries 44,967
+  (7,695, 79); with the descriptor bits kept explicitly (``desc_trim``) and the counters'
+  widths 43,324 (7,166, 79); with the side RAM 40,135 (6,384, 80, 20,443.5 um2); with the
+  read counter's width and the slice's byte count 39,673 (6,329, 80); with the side RAM in a
+  module of its own (``ita_ped_side``, this revision's final state) 39,695 cells, 6,329
+  flip-flops, 80 macros, 20,382.7 um2: within the 40,000 cells that the unit-by-unit layout
+  aims at, by 305 cells.
+  What remains, flip-flops read from the netlist: the editor's pipeline words and stage
+  records (1,259, the previous-word forwarding register's 256 among them), the transmit
+  sides' output slices (710), the read tag pipeline and table-access response (647), the
+  descriptor FIFOs (550) and the contexts' descriptors (265), the next-hop table's parts in
+  flops (464), the trap header FIFO (302) and the record crossings (300).
+* ``make test TB=ped`` (both configurations): the 20 runs pass, ``ped/lab/reset`` included,
+  which is listed as a known failure (a trap-stream frame taken as its clock's reset began).
+  Why it passes now was not traced; the timing of this revision's egress path differs (one
+  cycle more from the egress FIFO write to its head), and the limitation of the record
+  crossing behind the failure is unchanged (`Known limitations`_).
+* ``make test TB=top CFG=lab``, runs ``edits``, ``idle_latency``, ``random_unicast``,
+  ``routed``, ``trace`` (one build of the final state): the five pass. ``idle_latency``
+  printed bridged 64 B 35 cycles, 1,500 B 19, routed 64 B 36, 1,500 B 20 (target 40), as
+  before (its measurement point, the egress FIFO write, is ahead of the FIFO's extra cycle);
+  ``trace`` read back and compared 462 tracer records, as before. (The files were changed
+  after these runs and the dispatcher testbench's in comments only.)
+* ``make test TB=top CFG=edge``, run ``line_rate`` (the final state): passes, 20,000 64-byte
+  frames predicted and received, 0 drops, scoreboard clean.
+* ``make lint`` (whole design, both tops) and ``make elab`` (both configurations): clean.
+* ``make BUILD=<dir> JOBS=2 synth-unit UNIT=ped UNIT_STEP=synth`` (Edge-switch, this
+  revision before the side RAM's move into ``ita_ped_side``; not repeated after it): 180,025
+  cells, 29,658 flip-flops, 166 macros, 65,280.5 um2 (no
+  figure of the same target before these changes on this tree; the implementation chapter's
+  earlier Edge-switch figure is of another revision and RAM map). The core-side egress FIFOs
+  are 18,810 of the flip-flops (nine ports of 4 x 521 bits and their pointers): in
+  register-file tiles a FIFO would take twelve 32 x 46 tiles (about 2.7 times the flops'
+  area, halo included), so it stays in flops, where the RAM map leaves it (`Not built yet`_).
+* Not run: placement and timing of the unit after these changes (either configuration);
+  a formal equivalence check of the editor's RAMs against the previous revision's
+  registers (the evidence for the same behaviour is the dispatcher testbench's runs, every
+  output byte against the bench's model, and the top-level runs above).
+
+The previous revision (transmit event merge, drop event queue and transmit trace record moved from
 ``ita_ped`` into ``ita_ped_txev``; the two trace slots per port replaced by the transmit
 trace table, `Trace records`_), with its results:
 
@@ -1229,10 +1356,12 @@ Earlier revisions (before the read hold; not repeated since, except as stated ab
 Not built yet
 -------------
 
-* The Edge-switch egress FIFOs (4 words) stay flop FIFOs (``ita_sync_fifo``): below the
-  16 words at which the RAM map considers register-file tiles.
-* Lab-min size: the unit is above the 40,000 cells per unit that the unit-by-unit layout
-  aims at (figures and what is left in `What was run`_).
+* The Edge-switch egress FIFOs (4 words of 521 bits) stay flop FIFOs (``ita_sync_fifo``):
+  below the 16 words at which the RAM map considers register-file tiles, and in tiles each
+  would take twelve 32 x 46 tiles, about 2.7 times the area of its flops by the RAM map's
+  figures (a deeper RAM FIFO, as on Lab-min, would be larger still).
+* Lab-min placement and timing of this revision (the size is within the unit-by-unit
+  layout's aim after synthesis, by 305 cells; `What was run`_).
 * The transmit trace table's depth per port is a power of two (128 on Lab-min for 99 frames
   in flight): per-port pointers that wrap at ``tx_frames()`` would fit the table into two
   register-file tiles instead of three.

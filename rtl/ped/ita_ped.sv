@@ -93,6 +93,7 @@ module ita_ped
   localparam bit CUT = cut_through(CFG, BM_RD_LAT);
   localparam bit RATE_OK = hold_rate_ok(CFG, BM_RD_LAT, BM_HOLD_GAP);
   localparam bit HOLD_OK = (BM_HOLD_GAP >= 2) && (!CUT || RATE_OK);
+  localparam int unsigned PLAN_E = plan_frames(BM_RD_LAT);
 
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_ped: configuration CFG fails cfg_check");
@@ -112,22 +113,27 @@ module ita_ped
   // -----------------------------------------------------------------------------------------
   // Read contexts
   // -----------------------------------------------------------------------------------------
-  logic        [ NP-1:0]      slot_free;
-  logic        [ NP-1:0]      eg_avail;
-  logic                       drop_room;
-  logic        [ NP-1:0]      req;
-  cell_ptr_t   [ NP-1:0]      req_ptr;
-  logic        [ NP-1:0][1:0] req_word;
-  logic        [ NP-1:0]      req_free;
-  logic        [ NP-1:0]      req_last;
-  ped_rd_tag_t [ NP-1:0]      req_tag;
-  logic        [ NP-1:0]      gnt;
-  logic        [PIW-1:0]      gnt_idx;
-  logic                       gnt_vld;
-  logic        [ NP-1:0]      nxt_arrive;
-  ped_rd_tag_t                tag_q      [LAT+1];  // tag_q[k]: tag of the read issued k cycles ago
-  ped_plan_t                  plan_q     [LAT+1];  // plan_q[k], k >= 2: plan with a first read
-  logic        [ NP-1:0]      plan_vld;
+  logic [NP-1:0] slot_free;
+  logic [NP-1:0] eg_avail;
+  logic drop_room;
+  logic [NP-1:0] req;
+  cell_ptr_t [NP-1:0] req_ptr;
+  logic [NP-1:0][1:0] req_word;
+  logic [NP-1:0] req_free;
+  logic [NP-1:0] req_last;
+  ped_rd_tag_t [NP-1:0] req_tag;
+  logic [NP-1:0] gnt;
+  logic [PIW-1:0] gnt_idx;
+  logic gnt_vld;
+  logic [NP-1:0] nxt_arrive;
+  ped_rd_tag_t tag_q[LAT+1];  // tag_q[k]: tag of the read issued k cycles ago
+  // plan_ip_q[k], k >= 2: the plan's IP field positions and bubbles, with a first read
+  ped_plan_ip_t plan_ip_q[LAT+1];
+  logic [NP-1:0] plan_vld;
+  // Side RAM entries of the dequeue responses, per port in turn (ita_ped_side); the
+  // descriptor of a first read in read tag stage 1 with its side fields joined
+  logic [NP-1:0][SIDE_IDX_W-1:0] side_widx_r;
+  ped_desc_t pkt1;
 
   for (genvar p = 0; p < NP; p++) begin : g_ctx
     logic tx_en;
@@ -138,13 +144,15 @@ module ita_ped
     end
 
     ita_ped_rdctx #(
-        .CFG (CFG),
-        .PORT(p)
+        .CFG   (CFG),
+        .PORT  (p),
+        .PLAN_E(PLAN_E)
     ) u_ctx (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_dq_vld    (i_deq_rsp.vld && (i_deq_rsp.port == port_t'(p))),
         .i_dq_pkt    (i_deq_rsp.pkt),
+        .i_dq_sidx   (side_widx_r[p]),
         .o_slot_free (slot_free[p]),
         .i_tx_enable (tx_en),
         .i_eg_avail  (eg_avail[p]),
@@ -159,7 +167,7 @@ module ita_ped
         .i_nxt_arrive(nxt_arrive[p]),
         .i_nxt_ptr   (i_rd_rsp.next),
         .i_plan_vld  (plan_vld[p]),
-        .i_plan_bub  (plan_q[2].bubbles)
+        .i_plan_bub  (plan_ip_q[2].bubbles)
     );
 
     assign nxt_arrive[p] = tag_q[LAT].w.vld && tag_q[LAT].want_next &&
@@ -253,6 +261,7 @@ module ita_ped
       tag_q[0].w.eop      <= sel_tag.w.eop;
       tag_q[0].w.discard  <= sel_tag.w.discard;
       tag_q[0].w.last_b   <= sel_tag.w.last_b;
+      tag_q[0].w.pidx     <= sel_tag.w.pidx;
       tag_q[0].w.pkt      <= sel_tag.w.pkt;
       tag_q[0].want_next  <= sel_tag.want_next;
     end
@@ -283,7 +292,9 @@ module ita_ped
         tag_q[k].w.discard  <= tag_q[k-1].w.discard;
         tag_q[k].w.bad      <= (k == 1) ? desc_bad(tag_q[k-1].w.pkt) : tag_q[k-1].w.bad;
         tag_q[k].w.last_b   <= tag_q[k-1].w.last_b;
-        tag_q[k].w.pkt      <= tag_q[k-1].w.pkt;
+        tag_q[k].w.pidx     <= tag_q[k-1].w.pidx;
+        // The side fields join a first read's descriptor in stage 1 (into stage 2).
+        tag_q[k].w.pkt      <= (k == 2) ? pkt1 : tag_q[k-1].w.pkt;
         tag_q[k].want_next  <= tag_q[k-1].want_next;
       end
     end
@@ -391,26 +402,54 @@ module ita_ped
       .i_wdata(nh_lbl_wdata)
   );
 
-  // Edit plan in read tag stage 1, carried with the first read from stage 2 on.
+  // -----------------------------------------------------------------------------------------
+  // Side RAM (ita_ped_side): the side fields of each dequeue response at the port's next
+  // entry, read by the frame's first read in read tag stage 0, joined to its descriptor in
+  // stage 1.
+  // -----------------------------------------------------------------------------------------
+  ita_ped_side #(
+      .CFG(CFG)
+  ) u_side (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_deq_rsp (i_deq_rsp),
+      .o_widx    (side_widx_r),
+      .i_re      (tag_q[0].w.vld && tag_q[0].w.sop && !tag_q[0].w.bubble),
+      .i_rport   (tag_q[0].w.port),
+      .i_ridx    (tag_q[0].w.pkt.sidx),
+      .i_pkt     (tag_q[1].w.pkt),
+      .i_pkt_port(tag_q[1].w.port),
+      .o_pkt     (pkt1)
+  );
+
+  // Edit plan in read tag stage 1: written into the editor's plan RAM at the frame's entry
+  // (a discarded frame has none); its IP field positions and bubble count are carried with
+  // the first read from stage 2 on.
+  ped_plan_t plan1;
+  logic      plan_we;
+
+  assign plan1 = edit_plan(
+      CFG,
+      pkt1,
+      tag_q[1].w.port == CPU,
+      tag_q[1].w.discard,
+      tag_q[1].w.bad,
+      tag_q[1].w.last_b,
+      nh_mac,
+      nh_lbl
+  );
+  assign plan_we = tag_q[1].w.vld && tag_q[1].w.sop && !tag_q[1].w.discard;
+
   always_ff @(posedge i_clk) begin
     if (tag_q[1].w.vld && tag_q[1].w.sop) begin
-      plan_q[2] <= edit_plan(
-          CFG,
-          tag_q[1].w.pkt,
-          tag_q[1].w.port == CPU,
-          tag_q[1].w.discard,
-          tag_q[1].w.bad,
-          tag_q[1].w.last_b,
-          nh_mac,
-          nh_lbl
-      );
+      plan_ip_q[2] <= plan_ip(plan1);
     end
   end
 
   for (genvar k = 3; k <= LAT; k++) begin : g_plan
     always_ff @(posedge i_clk) begin
       if (tag_q[k-1].w.vld && tag_q[k-1].w.sop) begin
-        plan_q[k] <= plan_q[k-1];
+        plan_ip_q[k] <= plan_ip_q[k-1];
       end
     end
   end
@@ -437,12 +476,17 @@ module ita_ped
   trace_id_t                    eg_wtid;
 
   ita_ped_edit #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .PLAN_E(PLAN_E)
   ) u_edit (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_plan_we   (plan_we),
+      .i_plan_port (tag_q[1].w.port),
+      .i_plan_idx  (tag_q[1].w.pidx),
+      .i_plan      (plan1),
       .i_w         (tag_q[LAT].w),
-      .i_plan      (plan_q[LAT]),
+      .i_plan_ip   (plan_ip_q[LAT]),
       .i_data      (i_rd_data),
       .i_router_mac(i_router_mac),
       .o_w         (ed_w),
@@ -680,6 +724,25 @@ module ita_ped
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_req.vld |-> (int'(o_rd_req.cell_ptr) < CFG.NCELLS))
   else $error("ita_ped: cell read outside the buffer");
+
+  // The read contexts keep the configuration's bits of the head cell, length and next-cell
+  // pointer (ita_ped_pkg::ped_desc): the values at the inputs are within them. (A wrong cell
+  // count is the frame known bad; one beyond its bits stays wrong there.)
+  a_deq_in_cfg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_deq_rsp.vld |-> (int'(i_deq_rsp.pkt.head) < CFG.NCELLS) &&
+      (int'(i_deq_rsp.pkt.len) <= CFG.MAX_FRAME_B))
+  else
+    $error(
+        "ita_ped: dequeue response beyond the buffer or the largest frame (head %0d, len %0d)",
+        i_deq_rsp.pkt.head,
+        i_deq_rsp.pkt.len
+    );
+
+  a_next_in_cfg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (nxt_arrive != '0) |-> (int'(i_rd_rsp.next) < CFG.NCELLS))
+  else $error("ita_ped: next-cell pointer outside the buffer");
 
   a_gnt_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_vld |-> gnt[gnt_idx])

@@ -86,7 +86,7 @@ module ita_ped_disp
 
   // Slot marks of the read path end at the editor.
   logic unused_w;
-  assign unused_w = ^{i_w.bubble, i_w.bub_last, i_w.olen};
+  assign unused_w = ^{i_w.bubble, i_w.bub_last, i_w.olen, i_w.pidx};
 
   a_wvalid_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wvalid))

@@ -4,15 +4,18 @@
 // frame edited as its plan says (chapter "Packet editor and dispatcher", "Editor"): IP TTL or
 // hop-limit decrement with the RFC 1624 checksum update in place, the tail rotated by the
 // length change (4-byte units, log2 stages of 2-to-1 multiplexers over two pipeline stages),
-// merged per port with the previous rotated word(s), and the rebuilt header (ita_ped_hdr,
-// from the per-port header snapshot) laid over the bytes below p_out. A slot is a read or a
-// bubble; slot s emits output word s - dly. All state between two words of a frame is per
-// port, and each piece of it is read and written in the one stage that uses it, so the words
-// of one port pass it in order whatever lies between them.
+// merged with the frame's previous rotated word(s), and the rebuilt header (ita_ped_hdr, from
+// the frame's header snapshot) laid over the bytes below p_out. A slot is a read or a bubble;
+// slot s emits output word s - dly. What a frame keeps between its words is in RAMs at the
+// frame's entry of its port (PLAN_E entries per port in turn, ped_word_t.pidx: plan, written
+// in read tag stage 1; snapshot; previous words) or per port (IP field positions, slot
+// count), each read and written in the stage that uses it, so the words of one port pass in
+// order whatever lies between them.
 // Trace: o_trc carries a traced frame's record (trc_edit_t) one cycle after stage B has its
 // last output word.
-// Latency: 3 cycles (A: plan, slot count, snapshot; B: IP edits, first rotator stages,
-// rebuilt header; C: last rotator stages, merge, overlay; output registered).
+// Latency: 3 cycles (A: IP field positions, slot count, snapshot, plan read; B: IP edits,
+// first rotator stages, rebuilt header, previous-word read; C: last rotator stages, merge,
+// overlay; output registered).
 // Handshakes: none: one slot in per cycle, at most one word out per cycle. o_slot_ret[p]
 // pulses for a slot of port p that writes no word (its egress credit goes back).
 module ita_ped_edit
@@ -21,22 +24,29 @@ module ita_ped_edit
   import ita_ped_pkg::*;
 #(
     parameter cfg_t CFG = CFG_EDGE,
+    // Plan RAM entries per port (ita_ped_pkg::plan_frames)
+    parameter int unsigned PLAN_E = 4,
     localparam int unsigned NP = all_ports(CFG)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    // Slot from the read tag pipeline with BM's word (i_plan valid with a first word)
-    input  ped_word_t                  i_w,
-    input  ped_plan_t                  i_plan,
-    input  logic      [CFG.CORE_W-1:0] i_data,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Plan of a frame that is sent, written at its port's entry (read tag stage 1)
+    input  logic                          i_plan_we,
+    input  port_t                         i_plan_port,
+    input  logic         [PLAN_IDX_W-1:0] i_plan_idx,
+    input  ped_plan_t                     i_plan,
+    // Slot from the read tag pipeline with BM's word (i_plan_ip valid with a first word)
+    input  ped_word_t                     i_w,
+    input  ped_plan_ip_t                  i_plan_ip,
+    input  logic         [CFG.CORE_W-1:0] i_data,
     // Router MAC (quasi-static)
-    input  mac_t                       i_router_mac,
+    input  mac_t                          i_router_mac,
     // Word to the dispatcher (o_w.vld: a word is written), credit of a slot without a word
-    output ped_word_t                  o_w,
-    output logic      [CFG.CORE_W-1:0] o_data,
-    output logic      [        NP-1:0] o_slot_ret,
+    output ped_word_t                     o_w,
+    output logic         [CFG.CORE_W-1:0] o_data,
+    output logic         [        NP-1:0] o_slot_ret,
     // Trace record of a traced frame, with its last output word (trc_edit_t in o_trc.data)
-    output trc_tap_t                   o_trc
+    output trc_tap_t                      o_trc
 );
 
   localparam int unsigned CB = core_bytes(CFG);
@@ -48,12 +58,19 @@ module ita_ped_edit
   localparam int unsigned SW = 3;  // slot count, saturating
   localparam int unsigned UW = 32;  // bits of a 4-byte unit
   localparam int unsigned PIW = $clog2(NP);  // port index into the per-port state
+  localparam int unsigned EW = $clog2(PLAN_E);  // plan entry of a frame within its port
+  localparam int unsigned PLAN_D = 1 << (PIW + EW);  // plan RAM words: {port, entry}
+  localparam int unsigned SNW = (HDR_SNAP_B + CB - 1) / CB;  // input words of the snapshot
 
   if (CB < 16 || CB > MAX_CORE_B) begin : g_cb_error
     $error("ita_ped_edit: core word of 16 to 64 bytes");
   end
   if (CB < EDIT_GROW_B || CB < EDIT_SHRINK_B) begin : g_grow_error
     $error("ita_ped_edit: the length change must fit one core word");
+  end
+  if (PLAN_E < 2 || PLAN_E > (1 << PLAN_IDX_W) || (PLAN_E & (PLAN_E - 1)) != 0)
+  begin : g_plan_e_error
+    $error("ita_ped_edit: PLAN_E must be a power of two from 2 to 2^PLAN_IDX_W");
   end
 
   typedef logic [CFG.CORE_W-1:0] word_t;
@@ -72,61 +89,107 @@ module ita_ped_edit
   endfunction
 
   // -----------------------------------------------------------------------------------------
-  // Stage A: plan per port, slot count, header snapshot
+  // Stage A: IP field positions per port, slot count, header snapshot, plan read
   // -----------------------------------------------------------------------------------------
-  ped_plan_t                    plan_r                                        [NP];
-  slot_t                        slot_r                                        [NP];
-  logic      [8*HDR_SNAP_B-1:0] snap_r                                        [NP];
-  slot_t                        s_in;
-  logic      [         PIW-1:0] pi_a;  // port of the slot arriving in stage A
-  logic                         a_vld_r;
-  ped_word_t                    a_w_r;
-  slot_t                        a_s_r;
-  word_t                        a_data_r;
+  ped_plan_ip_t           ip_r                                          [NP];
+  slot_t                  slot_r                                        [NP];
+  slot_t                  s_in;
+  logic         [PIW-1:0] pi_a;  // port of the slot arriving in stage A
+  logic                   a_vld_r;
+  ped_word_t              a_w_r;
+  slot_t                  a_s_r;
+  word_t                  a_data_r;
 
   assign pi_a = i_w.port[PIW-1:0];
   assign s_in = i_w.sop ? '0 : ((slot_r[pi_a] == '1) ? '1 : slot_r[pi_a] + slot_t'(1));
 
   // Positions of the IP fields in this word, from the frame's plan (the arriving one with a
   // first word): TTL or hop limit at l3 + 8 or l3 + 7, IPv4 checksum at l3 + 10.
-  ped_plan_t           pl_a;
-  logic      [    8:0] wofs;  // frame offset of the word
-  logic      [    8:0] ttl_rel;
-  logic      [    8:0] cks_rel;
-  logic                ttl_hit;
-  logic                cks_hit;
-  logic                a_ttl_hit_r;
-  logic                a_cks_hit_r;
-  logic      [LCB-1:0] a_ttl_idx_r;
-  logic      [LCB-3:0] a_cks_idx_r;
+  ped_plan_ip_t           pl_a;
+  logic         [    8:0] wofs;  // frame offset of the word
+  logic         [    8:0] ttl_rel;
+  logic         [    8:0] cks_rel;
+  logic                   ttl_hit;
+  logic                   cks_hit;
+  logic                   a_ttl_hit_r;
+  logic                   a_cks_hit_r;
+  logic         [LCB-1:0] a_ttl_idx_r;
+  logic         [LCB-3:0] a_cks_idx_r;
 
-  assign pl_a    = i_w.sop ? i_plan : plan_r[pi_a];
+  assign pl_a    = i_w.sop ? i_plan_ip : ip_r[pi_a];
   assign wofs    = 9'(s_in) << LCB;
   assign ttl_rel = 9'(pl_a.l3) + (pl_a.ip_v4 ? 9'd8 : 9'd7) - wofs;
   assign cks_rel = 9'(pl_a.l3) + 9'd10 - wofs;
   assign ttl_hit = pl_a.edit && pl_a.ip_dec && !i_w.bubble && (ttl_rel < 9'(CB));
   assign cks_hit = pl_a.edit && pl_a.ip_dec && pl_a.ip_v4 && !i_w.bubble && (cks_rel < 9'(CB));
 
-  // Stage A reads only the IP fields of the plan; stage B reads the whole of it.
+  // The bubble count is the read context's.
   logic unused_pl_a;
-  assign unused_pl_a = ^{pl_a};
+  assign unused_pl_a = ^{pl_a.bubbles};
 
   always_ff @(posedge i_clk) begin
     if (i_w.vld) begin
       slot_r[pi_a] <= s_in;
       if (i_w.sop) begin
-        plan_r[pi_a] <= i_plan;
+        ip_r[pi_a] <= i_plan_ip;
       end
     end
   end
 
-  // The snapshot takes input bytes 0 to HDR_SNAP_B - 1 from the words that hold them.
-  always_ff @(posedge i_clk) begin
-    for (int unsigned b = 0; b < HDR_SNAP_B; b++) begin
-      if (i_w.vld && !i_w.bubble && (s_in == slot_t'(b / CB))) begin
-        snap_r[pi_a][8*b+:8] <= i_data[8*(b%CB)+:8];
-      end
-    end
+  // Plan RAM: every slot reads its frame's plan at the input for its stage B. The frame's
+  // write came at least one cycle before its first read, and frame f + PLAN_E of the port
+  // writes the entry only after frame f's last read (ita_ped_pkg, plan_frames()).
+  logic      [PIW+EW-1:0] plan_waddr;
+  logic      [PIW+EW-1:0] plan_raddr;
+  ped_plan_t              pl;  // the plan of the slot in stage B
+
+  assign plan_waddr = {i_plan_port[PIW-1:0], i_plan_idx[EW-1:0]};
+  assign plan_raddr = {pi_a, i_w.pidx[EW-1:0]};
+
+  // Bits above the port index and the entry are zero (asserted for the port).
+  logic unused_plan_addr;
+  assign unused_plan_addr = ^{i_plan_port, i_plan_idx};
+
+  ita_ram_1r1w #(
+      .W($bits(ped_plan_t)),
+      .D(PLAN_D)
+  ) u_plan_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_w.vld),
+      .i_raddr(plan_raddr),
+      .o_rdata(pl),
+      .i_we   (i_plan_we),
+      .i_waddr(plan_waddr),
+      .i_wdata(i_plan)
+  );
+
+  // Header snapshot: input bytes 0 to HDR_SNAP_B - 1, one RAM per input word that holds some
+  // of them (SNW words), at the frame's entry like the plan: a frame's slot j writes part j,
+  // and every slot reads all parts at the input for its stage B. A slot's own part is read in
+  // the cycle of its write (the old word): stage B takes that part from the slot's word
+  // itself. The parts of later words are not written yet in an earlier slot, which does not
+  // use them (an edited frame's header is emitted from the slot that has all of them).
+  // Discarded frames have no entry and write nothing.
+  logic [8*HDR_SNAP_B-1:0] snap;  // the snapshot of the slot in stage B
+
+  for (genvar j = 0; j < SNW; j++) begin : g_snap
+    localparam int unsigned NB = ((j + 1) * CB <= HDR_SNAP_B) ? CB : HDR_SNAP_B - j * CB;
+    logic [8*NB-1:0] part;
+
+    ita_ram_1r1w #(
+        .W(8 * NB),
+        .D(PLAN_D)
+    ) u_snap_ram (
+        .i_clk  (i_clk),
+        .i_re   (i_w.vld),
+        .i_raddr(plan_raddr),
+        .o_rdata(part),
+        .i_we   (i_w.vld && !i_w.bubble && !i_w.discard && (s_in == slot_t'(j))),
+        .i_waddr(plan_raddr),
+        .i_wdata(i_data[8*NB-1:0])
+    );
+
+    assign snap[8*j*CB+:8*NB] = (a_s_r == slot_t'(j)) ? a_data_r[8*NB-1:0] : part;
   end
 
   always_ff @(posedge i_clk) begin
@@ -152,7 +215,6 @@ module ita_ped_edit
   // -----------------------------------------------------------------------------------------
   // Stage B: IP edits, first rotator stages, rebuilt header, output marks
   // -----------------------------------------------------------------------------------------
-  ped_plan_t pl;
   logic [8*HDR_OUT_B-1:0] hdr;
   logic ttl0_r[NP];  // the frame's TTL was 0 (checksum unchanged)
   logic [CB-1:0] ttl_oh;
@@ -174,11 +236,10 @@ module ita_ped_edit
   logic [PIW-1:0] pi_b;  // port of the slot in stage B
 
   assign pi_b = a_w_r.port[PIW-1:0];
-  assign pl   = plan_r[pi_b];
 
   ita_ped_hdr u_hdr (
       .i_plan      (pl),
-      .i_snap      (snap_r[pi_b]),
+      .i_snap      (snap),
       .i_router_mac(i_router_mac),
       .o_hdr       (hdr)
   );
@@ -277,7 +338,7 @@ module ita_ped_edit
     if (pl.edit) begin
       vid_out = (pl.nt_out != '0) ? {hdr[8*14+:4], hdr[8*15+:8]} : '0;
     end else begin
-      vid_out = (pl.nt_in != '0) ? {snap_r[pi_b][8*14+:4], snap_r[pi_b][8*15+:8]} : '0;
+      vid_out = (pl.nt_in != '0) ? {snap[8*14+:4], snap[8*15+:8]} : '0;
     end
     trc_rec          = '0;
     trc_rec.port     = a_w_r.port;
@@ -360,52 +421,88 @@ module ita_ped_edit
   // -----------------------------------------------------------------------------------------
   // Stage C: last rotator stages, merge with the previous rotated words, header overlay
   // -----------------------------------------------------------------------------------------
-  // The previous words of every port are flops (packed arrays, written one port per cycle and
-  // read in the same cycle): on the Edge-switch 9 x 512 bits, past the size up to which the
-  // synthesis flow takes an inferred memory unmapped, and too shallow for a RAM macro.
-  word_t [NP-1:0] prev_r;
-  logic [PIW-1:0] pi_c;  // port of the slot in stage C
-  word_t prev2;
-  word_t cur;
-  word_t src_a;  // earlier word: units below mask_u
-  word_t src_b;  // later word
-  word_t merged;
-  word_t out_data;
+  // The previous rotated word (and on a core word narrower than the snapshot the one before
+  // it) of each frame in flight is in the previous-word RAM, at the frame's entry like the
+  // plan: read in stage B, written in stage C by every slot that is not discarded, as
+  // {previous, this slot's rotated word}. A slot right behind one of its frame's (in stage C
+  // when it is read) gets that slot's write through the forwarding register instead of the
+  // RAM's old word. A frame's first slot reads an older frame's words; it takes from them only
+  // bytes below the rebuilt part, which the header overlays.
+  localparam int unsigned PVW = PREV2 ? 2 * CFG.CORE_W : CFG.CORE_W;
 
-  assign pi_c = b_w_r.port[PIW-1:0];
-  assign cur  = rot_stages(b_data_r, b_rot_r, RB_A, RB);
+  logic  [   PIW-1:0] pi_c;  // port of the slot in stage C
+  logic  [PIW+EW-1:0] pv_raddr;
+  logic  [PIW+EW-1:0] pv_waddr;
+  logic               pv_re;
+  logic  [   PVW-1:0] pv_rdata;
+  logic  [   PVW-1:0] pv_wdata;
+  logic               pv_fwd_r;  // the slot in stage C reads the previous slot's write
+  logic  [   PVW-1:0] pv_fwd_data_r;
+  logic  [   PVW-1:0] pv_pair;  // {the word before the previous, the previous word}
+  word_t              prev;
+  word_t              prev2;
+  word_t              cur;
+  word_t              src_a;  // earlier word: units below mask_u
+  word_t              src_b;  // later word
+  word_t              merged;
+  word_t              out_data;
 
-  if (PREV2) begin : g_prev2
-    word_t [NP-1:0] prev2_r;
+  assign pi_c     = b_w_r.port[PIW-1:0];
+  assign cur      = rot_stages(b_data_r, b_rot_r, RB_A, RB);
+  assign pv_re    = a_vld_r && !a_w_r.discard;
+  assign pv_raddr = {pi_b, a_w_r.pidx[EW-1:0]};
+  assign pv_waddr = {pi_c, b_w_r.pidx[EW-1:0]};
 
-    always_ff @(posedge i_clk) begin
-      if (b_vld_r) begin
-        prev2_r[pi_c] <= prev_r[pi_c];
-      end
+  ita_ram_1r1w #(
+      .W(PVW),
+      .D(PLAN_D)
+  ) u_prev_ram (
+      .i_clk  (i_clk),
+      .i_re   (pv_re),
+      .i_raddr(pv_raddr),
+      .o_rdata(pv_rdata),
+      .i_we   (b_vld_r),
+      .i_waddr(pv_waddr),
+      .i_wdata(pv_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pv_fwd_r <= 1'b0;
+    end else begin
+      pv_fwd_r <= pv_re && b_vld_r && (pv_raddr == pv_waddr);
     end
-    assign prev2 = prev2_r[pi_c];
-  end else begin : g_no_prev2
-    assign prev2 = '0;
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_vld_r) begin
-      prev_r[pi_c] <= cur;
+    if (pv_re && b_vld_r && (pv_raddr == pv_waddr)) begin
+      pv_fwd_data_r <= pv_wdata;
     end
+  end
+
+  assign pv_pair = pv_fwd_r ? pv_fwd_data_r : pv_rdata;
+  assign prev    = pv_pair[CFG.CORE_W-1:0];
+
+  if (PREV2) begin : g_prev2
+    assign prev2    = pv_pair[PVW-1:CFG.CORE_W];
+    assign pv_wdata = {prev, cur};
+  end else begin : g_no_prev2
+    assign prev2    = '0;
+    assign pv_wdata = cur;
   end
 
   always_comb begin
     case (b_msel_r)
       MSEL_PREV2: begin
         src_a = prev2;
-        src_b = prev_r[pi_c];
+        src_b = prev;
       end
       MSEL_CUR: begin
         src_a = cur;
         src_b = cur;
       end
       default: begin
-        src_a = prev_r[pi_c];
+        src_a = prev;
         src_b = cur;
       end
     endcase
@@ -473,5 +570,41 @@ module ita_ped_edit
   a_bubble_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w.vld && i_w.bubble |-> !i_w.sop)
   else $error("ita_ped_edit: bubble marked as a frame's first slot");
+
+  // Plan RAM entries in use: from the plan's write to its frame's last slot in stage B (read
+  // at the input the cycle before). A write never meets an entry in use, and every slot of a
+  // sent frame reads an entry in use. The flags exist in simulation only.
+`ifndef SYNTHESIS
+  logic [PLAN_D-1:0] plan_live_r;
+  logic              plan_done;
+  logic [PIW+EW-1:0] plan_done_addr;
+
+  assign plan_done      = a_vld_r && !a_w_r.discard && olast;
+  assign plan_done_addr = {pi_b, a_w_r.pidx[EW-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plan_live_r <= '0;
+    end else begin
+      for (int unsigned e = 0; e < PLAN_D; e++) begin
+        if (i_plan_we && (plan_waddr == (PIW + EW)'(e))) begin
+          plan_live_r[e] <= 1'b1;
+        end else if (plan_done && (plan_done_addr == (PIW + EW)'(e))) begin
+          plan_live_r[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_plan_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_plan_we |-> !plan_live_r[plan_waddr] || (plan_done && (plan_done_addr == plan_waddr)))
+  else $error("ita_ped_edit: plan of port %0d written over a frame in flight", i_plan_port);
+
+  a_plan_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_vld_r && !a_w_r.discard |-> plan_live_r[plan_done_addr])
+  else $error("ita_ped_edit: slot of port %0d without its plan", a_w_r.port);
+`endif
 
 endmodule : ita_ped_edit

@@ -10,9 +10,9 @@
 // (crossing back from the port clock in an ita_async_fifo), or lost to a port-clock reset
 // (every frame outstanding when the reset is seen in core_clk, and every one whose first beat
 // is written during it), in the order of the frames' first-word writes.
-// Latency: dispatcher write in cycle t, first beat into the transmit FIFO in t+1 (beats are
-// selected from the FIFO head), visible to the port clock 3 to 4 of its cycles after the
-// commit; o_pause 2 to 3 core cycles after i_tx_pause.
+// Latency: dispatcher write in cycle t, first beat into the transmit FIFO in t+1 from a flop
+// FIFO, t+2 from the RAM FIFO (beats are selected from the FIFO head), visible to the port
+// clock 3 to 4 of its cycles after the commit; o_pause 2 to 3 core cycles after i_tx_pause.
 // Credits: i_rd_take takes one, the gearbox's pop (a word's last beat) and the editor's
 // i_slot_ret (a slot without a word) return one, so the FIFO never overflows (asserted).
 module ita_ped_eport
@@ -72,11 +72,10 @@ module ita_ped_eport
   logic        [ $clog2(EGW):0] eg_count;
   logic        [ $clog2(EGW):0] cred_count;
 
-  // A RAM array where the egress FIFO has EG_RAM_WORDS words (Lab-min), flops otherwise.
+  // A RAM array where the egress FIFO has EG_RAM_WORDS words (Lab-min), whose read register
+  // is the head the gearbox selects its beats from; flops otherwise.
   if (EGW >= EG_RAM_WORDS) begin : g_eg_ram
-    logic unused_init;
-
-    ita_ram_fifo #(
+    ita_ped_egq #(
         .W(EG_ENTRY_W),
         .D(EGW)
     ) u_eg_fifo (
@@ -87,8 +86,7 @@ module ita_ped_eport
         .o_head_vld (eg_rvalid),
         .o_head     ({eg_ctl, eg_data}),
         .i_pop      (eg_pop),
-        .o_count    (eg_count),
-        .o_init_done(unused_init)
+        .o_count    (eg_count)
     );
 
     assign eg_wready = (32'(eg_count) < EGW) || eg_pop;

@@ -39,12 +39,16 @@ package ita_ped_pkg;
     return (2 * words_per_cell(c) > 4) ? 2 * words_per_cell(c) : 4;
   endfunction
 
-  // Entries of the CPU port's trap header FIFO: one per frame in the egress FIFO. A CPU-port
-  // frame has at least 60 bytes (four words of 16 bytes), so sixteen words hold at most four
-  // frames and the gearbox's; eight entries are enough there, and EGW where a frame may be one
-  // word.
+  // Entries of the CPU port's trap header FIFO: one per frame whose first word is in the
+  // egress FIFO (the dispatcher writes the header with it; the gearbox takes the header with
+  // the frame's second header beat, before that word leaves). A CPU-port frame is not edited
+  // and has at least MIN_FRAME bytes, so the egress FIFO holds the first words of at most
+  // (EGW - 1) / (its words) + 1 frames (Lab-min: 16 words, frames of four or more: 4;
+  // Edge-switch: 4 words: 4); the FIFO takes the power of two at or above it.
   function automatic int unsigned hdr_slots(cfg_t c);
-    return (eg_words(c) > 8) ? 8 : eg_words(c);
+    int unsigned words;
+    words = (MIN_FRAME + core_bytes(c) - 1) / core_bytes(c);
+    return 1 << $clog2((eg_words(c) - 1) / words + 1);
   endfunction
 
   // Worst-case cycles between the first reads of two consecutive cells of one frame: every
@@ -89,73 +93,181 @@ package ita_ped_pkg;
   // The dispatcher's descriptor: the fields of the queue manager's qm_pkt_t that the unit
   // uses (walk, edit plan, trap header, trace), taken at the read context's input; the
   // enqueue timestamp and the header offsets other than the network header's are not kept.
+  // The read contexts keep the walk and trace fields and the next hop; the side fields (the
+  // rewrite instruction's VLAN operations, the headers present and the network header offset
+  // of a MAC port's frame; the trap header's fields of a CPU port's) wait in the side RAM
+  // (ita_ped_side), at entry sidx of the port, until the frame's first read (read tag stage
+  // 0), and join the descriptor in read tag stage 1.
   // -----------------------------------------------------------------------------------------
+  localparam int unsigned SIDE_IDX_W = 3;  // side RAM entries per port: 8
+
   typedef struct packed {
-    cell_ptr_t         head;
-    logic [CELL_W-1:0] ncells;
-    len_t              len;
-    logic              mcast;
-    rewrite_t          rw;
-    hdr_vec_t          present;
-    hdr_off_t          l3;           // offset of the IPv4 or IPv6 header
-    port_t             src_port;
-    trap_reason_e      trap_reason;
-    drop_reason_e      drop_reason;
-    logic              trace;
-    trace_id_t         trace_id;
-    ts_t               ts_in;
+    cell_ptr_t             head;
+    logic [CELL_W-1:0]     ncells;
+    len_t                  len;
+    logic                  mcast;
+    rewrite_t              rw;
+    hdr_vec_t              present;
+    hdr_off_t              l3;           // offset of the IPv4 or IPv6 header
+    port_t                 src_port;
+    trap_reason_e          trap_reason;
+    drop_reason_e          drop_reason;
+    logic                  trace;
+    trace_id_t             trace_id;
+    ts_t                   ts_in;
+    logic [SIDE_IDX_W-1:0] sidx;         // side RAM entry of the port (ita_ped_side)
   } ped_desc_t;
 
+  // Side fields in one side RAM word: a MAC port's, or a CPU port's in the same bits.
+  localparam int unsigned SIDE_MAC_W = 2 * $bits(
+      vlan_op_e
+  ) + 2 * VID_W + 3 + NUM_HDR + $bits(
+      hdr_off_t
+  );
+  localparam int unsigned SIDE_CPU_W = $bits(
+      port_t
+  ) + $bits(
+      trap_reason_e
+  ) + $bits(
+      drop_reason_e
+  ) + $bits(
+      ts_t
+  );
+  localparam int unsigned SIDE_W = (SIDE_MAC_W > SIDE_CPU_W) ? SIDE_MAC_W : SIDE_CPU_W;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  // is_cpu: the descriptor of the CPU port's read context. Only the CPU port's frames need
-  // the trap header's fields (ingress port, reasons, ingress timestamp), and only the other
-  // ports' frames are edited (rewrite, headers present, network header offset): the fields a
-  // port does not use are zero in its context, so that no context stores them.
-  function automatic ped_desc_t ped_desc(qm_pkt_t q, logic is_cpu);
-    ped_desc_t d;
-    d.head        = q.head;
-    d.ncells      = q.ncells;
-    d.len         = q.len;
-    d.mcast       = q.mcast;
-    d.rw          = q.rw;
-    d.present     = q.present;
-    d.l3          = q.off.l3;
-    d.src_port    = q.src_port;
-    d.trap_reason = q.trap_reason;
-    d.drop_reason = q.drop_reason;
-    d.trace       = q.trace;
-    d.trace_id    = q.trace_id;
-    d.ts_in       = q.ts_in;
+  function automatic logic [SIDE_W-1:0] side_pack(qm_pkt_t q, logic is_cpu);
+    logic [SIDE_W-1:0] v;
     if (is_cpu) begin
-      d.rw      = '0;
-      d.present = '0;
-      d.l3      = '0;
+      v = SIDE_W'({q.src_port, q.trap_reason, q.drop_reason, q.ts_in});
     end else begin
-      d.src_port    = '0;
-      d.trap_reason = TRAP_NONE;
-      d.drop_reason = DROP_NONE;
-      d.ts_in       = '0;
+      v = SIDE_W'({
+        q.rw.vlan_op,
+        q.rw.vlan_vid,
+        q.rw.vlan_pcp,
+        q.rw.vlan1_op,
+        q.rw.vlan1_vid,
+        q.present,
+        q.off.l3
+      });
     end
-    return d;
+    return v;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The descriptor d (its side fields zero) with the side fields of word v.
+  function automatic ped_desc_t side_join(ped_desc_t d, logic [SIDE_W-1:0] v, logic is_cpu);
+    ped_desc_t r;
+    r = d;
+    if (is_cpu) begin
+      {r.src_port, r.trap_reason, r.drop_reason, r.ts_in} = v[SIDE_CPU_W-1:0];
+    end else begin
+      {r.rw.vlan_op, r.rw.vlan_vid, r.rw.vlan_pcp, r.rw.vlan1_op, r.rw.vlan1_vid, r.present,
+       r.l3} = v[SIDE_MAC_W-1:0];
+    end
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bits of the cell pointers, cell counts and lengths that a configuration uses: the cells
+  // of its buffer, the bytes of its largest frame, and for the cell count one bit more than
+  // the largest frame's cells need, so that all ones is the cell count of no length of
+  // len_bits() bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned ptr_bits(cfg_t c);
+    return $clog2(c.NCELLS);
+  endfunction
+
+  function automatic int unsigned ncell_bits(cfg_t c);
+    int unsigned n;
+    n = $clog2((c.MAX_FRAME_B + CELL_B - 1) / CELL_B) + 2;
+    return (n < CELL_W) ? n : CELL_W;
+  endfunction
+
+  function automatic int unsigned len_bits(cfg_t c);
+    int unsigned n;
+    n = $clog2(c.MAX_FRAME_B) + 1;
+    return (n < LEN_W) ? n : LEN_W;
+  endfunction
+
+  // A cell pointer of the configuration's buffer (the bits above it zero).
+  function automatic cell_ptr_t cfg_ptr(cfg_t c, cell_ptr_t p);
+    return p & cell_ptr_t'((1 << ptr_bits(c)) - 1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The descriptor as a read context keeps it (desc_trim), with side RAM entry sidx. A cell
+  // count or length beyond the configuration's bits gives a cell count of all ones in those
+  // bits, which desc_bad() finds wrong (the frame is sent with the abort); the queue manager
+  // never issues such a length (ita_ped asserts it at its input).
+  function automatic ped_desc_t ped_desc(cfg_t c, qm_pkt_t q, logic [SIDE_IDX_W-1:0] sidx);
+    ped_desc_t d;
+    logic      ovf;
+    ovf        = ((q.ncells >> ncell_bits(c)) != '0) || ((q.len >> len_bits(c)) != '0);
+    d          = '0;
+    d.head     = q.head;
+    d.ncells   = ovf ? CELL_W'((1 << ncell_bits(c)) - 1) : q.ncells;
+    d.len      = q.len;
+    d.mcast    = q.mcast;
+    d.rw       = q.rw;
+    d.trace    = q.trace;
+    d.trace_id = q.trace_id;
+    d.sidx     = sidx;
+    return desc_trim(c, d);
+  endfunction
+
+  // The bits of a descriptor that a read context keeps (the others zero): the configuration's
+  // bits of the head cell, cell count, length and next hop, the multicast mark, whether the
+  // frame is routed (the next-hop read in read tag stage 0), the trace fields and the side RAM
+  // entry; the side fields are in the side RAM. Applied wherever a context's descriptor is
+  // stored or selected, so that synthesis finds the other bits constant.
+  function automatic ped_desc_t desc_trim(cfg_t c, ped_desc_t d);
+    ped_desc_t t;
+    t           = '0;
+    t.head      = cfg_ptr(c, d.head);
+    t.ncells    = d.ncells & CELL_W'((1 << ncell_bits(c)) - 1);
+    t.len       = d.len & len_t'((1 << len_bits(c)) - 1);
+    t.mcast     = d.mcast;
+    t.rw.routed = d.rw.routed;
+    t.rw.nhop   = d.rw.nhop & nhop_t'(c.NHOPS - 1);
+    t.trace     = d.trace;
+    t.trace_id  = d.trace_id;
+    t.sidx      = d.sidx;
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entries per port of the editor's plan RAM: the sent frames of a port take them in turn
+  // (ita_ped_rdctx numbers them in ped_word_t.pidx). A frame's plan is written in read tag
+  // stage 1 of its first slot (2 cycles after the grant) and read by each of its slots at the
+  // editor's input (read tag stage rd_lat, rd_lat + 1 cycles after the grant). Each frame
+  // takes one grant or more, so frame f + E is granted E cycles or more after the last slot
+  // of frame f: with E >= rd_lat its write comes after frame f's last read of the entry.
+  localparam int unsigned PLAN_IDX_W = 3;
+
+  function automatic int unsigned plan_frames(int unsigned rd_lat);
+    return 1 << $clog2(rd_lat);
+  endfunction
 
   // -----------------------------------------------------------------------------------------
   // Stage record: one core word between the cell read and the dispatcher. It is the boundary
   // at which the editor and the shifter stages go; the word's data travels beside it.
   // -----------------------------------------------------------------------------------------
   typedef struct packed {
-    logic      vld;
-    port_t     port;      // egress port (CPU port = NPORTS)
-    logic      bubble;    // a slot without a BM read (the editor emits a held word in it)
-    logic      bub_last;  // bubble: the frame's last slot
-    logic      sop;       // first word of the frame
-    logic      eop;       // last word of the frame (the final read)
-    logic      discard;   // frame of a disabled port: read to free its cells, never sent
-    logic      bad;       // frame known bad: sent with tuser (abort) on its last beat
-    byte_idx_t last_b;    // bytes in the frame's last word minus one (used with eop)
-    len_t      olen;      // editor output: length of the edited frame
-    ped_desc_t pkt;       // the frame's descriptor, on every word of the frame
+    logic vld;
+    port_t port;  // egress port (CPU port = NPORTS)
+    logic bubble;  // a slot without a BM read (the editor emits a held word in it)
+    logic bub_last;  // bubble: the frame's last slot
+    logic sop;  // first word of the frame
+    logic eop;  // last word of the frame (the final read)
+    logic discard;  // frame of a disabled port: read to free its cells, never sent
+    logic bad;  // frame known bad: sent with tuser (abort) on its last beat
+    byte_idx_t last_b;  // bytes in the frame's last word minus one (used with eop)
+    len_t olen;  // editor output: length of the edited frame
+    logic [PLAN_IDX_W-1:0] pidx;  // the frame's entry of its port in the editor's plan RAM
+    ped_desc_t pkt;  // the frame's descriptor, on every word of the frame
   } ped_word_t;
 
   // Side information of a cell read in flight, aligned with BM's response.
@@ -181,12 +293,12 @@ package ita_ped_pkg;
     logic [BEAT_W-1:0] data;
   } ped_beat_t;
 
-  // One beat as it leaves on the AXI4-Stream side.
+  // One beat as it leaves on the AXI4-Stream side (tkeep from nb_m1 after the slice).
   typedef struct packed {
-    logic              cnt;   // the beat entered the output slice with the core domain up
+    logic              cnt;    // the beat entered the output slice with the core domain up
     logic              last;
     logic              user;
-    logic [7:0]        keep;
+    logic [2:0]        nb_m1;  // bytes in the beat minus one
     logic [BEAT_W-1:0] data;
   } ped_axis_t;
 
@@ -248,16 +360,6 @@ package ita_ped_pkg;
     TXE_BAD   = 2'd1,  // frame sent with the abort: DROP_TX_ABORT_BAD
     TXE_RESET = 2'd2   // frame lost to a port-clock reset: DROP_TX_ABORT_RESET
   } ped_txe_e;
-
-  // Bytes of a beat from its tkeep (contiguous from bit 0).
-  function automatic logic [3:0] keep_bytes(logic [7:0] k);
-    logic [3:0] n;
-    n = '0;
-    for (int unsigned i = 0; i < 8; i++) begin
-      n = n + 4'(k[i]);
-    end
-    return n;
-  endfunction
 
   localparam int unsigned TRAP_HDR_W = 8 * TRAP_HDR_B;
 
@@ -402,6 +504,29 @@ package ita_ped_pkg;
     vlan_op_e           op1_app;
     mpls_op_e           mop_app;
   } ped_plan_t;
+
+  // The part of a plan that the editor's stage A needs for every word of the frame (the
+  // positions of the IP fields), and the bubble count that goes back to the read context; the
+  // whole plan is in the editor's plan RAM.
+  typedef struct packed {
+    logic       edit;
+    logic       ip_dec;
+    logic       ip_v4;
+    hdr_off_t   l3;
+    logic [1:0] bubbles;
+  } ped_plan_ip_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ped_plan_ip_t plan_ip(ped_plan_t pl);
+    ped_plan_ip_t r;
+    r.edit    = pl.edit;
+    r.ip_dec  = pl.ip_dec;
+    r.ip_v4   = pl.ip_v4;
+    r.l3      = pl.l3;
+    r.bubbles = pl.bubbles;
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The plan. is_cpu: frame to the CPU port; disc: discarded frame; bad: known bad (both sent

@@ -1,13 +1,13 @@
 // ita_ped_rdctx: read context of one egress port of the dispatcher.
 //
 // Function: holds the port's descriptor FIFO (PED_DESC_SLOTS frames, the scheduler's
-// credits) and walks one frame at a time: one read request per core word of the frame, in
-// cell order, each cell's pointer taken from the head pointer or from the next-cell pointer
-// that BM returns with the cell's first read. A frame of a disabled port (transmit enable low
-// when its walk starts) is read all the same, so that its cells are freed, but marked
-// discard. Requests: o_req while the next read's pointer is known and a core-side FIFO credit
-// is held (discarded frames need none; the final read of one needs room in the drop event
-// queue).
+// credits; walk, routing and trace fields, desc_trim) and walks one frame at a time: one read
+// request per core word, in cell order, each cell's pointer taken from the head pointer or
+// from the next-cell pointer BM returns with the cell's first read. A frame of a disabled
+// port (transmit enable low when its walk starts) is read all the same, so that its cells are
+// freed, but marked discard. Requests: o_req while the next read's pointer is known and a
+// core-side FIFO credit is held (discarded frames need none; the final read of one needs room
+// in the drop event queue).
 // Latency: a descriptor is loaded in the cycle it arrives (idle context, empty FIFO) or in
 // the cycle after the previous frame's final grant (FIFO head), and its first request is
 // raised in that same load cycle: the view c_* below is the loaded descriptor during the load
@@ -24,34 +24,37 @@ module ita_ped_rdctx
   import ita_ped_pkg::*;
 #(
     parameter cfg_t CFG = CFG_EDGE,
-    parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0,
+    // Entries of this port in the editor's plan RAM (ita_ped_pkg::plan_frames)
+    parameter int unsigned PLAN_E = 4
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // Dequeue responses for this port
-    input  logic              i_dq_vld,
-    input  qm_pkt_t           i_dq_pkt,
+    input logic i_dq_vld,
+    input qm_pkt_t i_dq_pkt,
+    input logic [SIDE_IDX_W-1:0] i_dq_sidx,  // its side RAM entry (ita_ped_side)
     // One descriptor slot freed (credit back to the scheduler)
-    output logic              o_slot_free,
+    output logic o_slot_free,
     // Transmit enable of the port (sampled when a frame's walk starts)
-    input  logic              i_tx_enable,
+    input logic i_tx_enable,
     // A core-side egress FIFO credit is held; the drop event queue has room
-    input  logic              i_eg_avail,
-    input  logic              i_drop_room,
+    input logic i_eg_avail,
+    input logic i_drop_room,
     // Read request and grant
-    output logic              o_req,
-    output cell_ptr_t         o_ptr,
-    output logic        [1:0] o_word,
-    output logic              o_free,        // last read of a unicast cell: BM frees the cell
-    output logic              o_last,        // final read of the frame
-    output ped_rd_tag_t       o_tag,
-    input  logic              i_gnt,
+    output logic o_req,
+    output cell_ptr_t o_ptr,
+    output logic [1:0] o_word,
+    output logic o_free,  // last read of a unicast cell: BM frees the cell
+    output logic o_last,  // final read of the frame
+    output ped_rd_tag_t o_tag,
+    input logic i_gnt,
     // Next-cell pointer returned by BM for this port this cycle
-    input  logic              i_nxt_arrive,
-    input  cell_ptr_t         i_nxt_ptr,
+    input logic i_nxt_arrive,
+    input cell_ptr_t i_nxt_ptr,
     // The editor's plan of the frame being walked: bubble slots after its final read
-    input  logic              i_plan_vld,
-    input  logic        [1:0] i_plan_bub
+    input logic i_plan_vld,
+    input logic [1:0] i_plan_bub
 );
 
   localparam int unsigned WPC = words_per_cell(CFG);
@@ -59,12 +62,20 @@ module ita_ped_rdctx
   localparam int unsigned LCB = $clog2(CB);  // log2 of core bytes
   localparam int unsigned LCELL = $clog2(CELL_B);
   localparam int unsigned DW = $bits(ped_desc_t);
+  // Read and cell counters in the configuration's bits (ita_ped_pkg, len_bits, ncell_bits):
+  // the reads of a length of len_bits() bits fit in RW - 1 bits
+  localparam int unsigned RW = len_bits(CFG) - LCB + 1;
+  localparam int unsigned CW = ncell_bits(CFG);
 
   if (WPC < 1 || WPC > 4) begin : g_wpc_error
     $error("ita_ped_rdctx: 1 to 4 core words per cell");
   end
   if (PORT > MAX_PORTS) begin : g_port_error
     $error("ita_ped_rdctx: PORT out of range");
+  end
+  if (PLAN_E < 2 || PLAN_E > (1 << PLAN_IDX_W) || (PLAN_E & (PLAN_E - 1)) != 0)
+  begin : g_plan_e_error
+    $error("ita_ped_rdctx: PLAN_E must be a power of two from 2 to 2^PLAN_IDX_W");
   end
 
   // -----------------------------------------------------------------------------------------
@@ -86,8 +97,8 @@ module ita_ped_rdctx
   assign fifo_pop = !act_r && fifo_vld;
   assign load     = bypass || fifo_pop;
   assign fifo_wr  = i_dq_vld && !bypass;
-  assign dq_desc  = ped_desc(i_dq_pkt, PORT == cpu_port(CFG));
-  assign ld_pkt   = fifo_vld ? fifo_pkt : dq_desc;
+  assign dq_desc  = ped_desc(CFG, i_dq_pkt, i_dq_sidx);
+  assign ld_pkt   = desc_trim(CFG, fifo_vld ? fifo_pkt : dq_desc);
 
   ita_sync_fifo #(
       .W(DW),
@@ -143,41 +154,48 @@ module ita_ped_rdctx
   // -----------------------------------------------------------------------------------------
   // Walk state and its view in this cycle
   // -----------------------------------------------------------------------------------------
-  logic                   disc_r;  // frame of a disabled port
-  logic                   first_r;  // next read is the frame's first
-  len_t                   rem_r;  // reads still to issue after the next one
-  logic                   last_read_r;  // next read is the frame's final one
-  logic      [CELL_W-1:0] crem_r;  // cells after the current one
-  logic                   last_cell_r;  // current cell is the frame's last
-  logic      [       1:0] word_r;  // word of the current cell
-  cell_ptr_t              cur_ptr_r;  // current cell
-  logic                   cur_vld_r;
-  cell_ptr_t              nxt_ptr_r;  // next cell, when it came back before the current one ended
-  logic                   nxt_vld_r;
-  ped_desc_t              pkt_r;
-  byte_idx_t              last_b_r;
+  logic disc_r;  // frame of a disabled port
+  logic first_r;  // next read is the frame's first
+  logic [RW-1:0] rem_r;  // reads still to issue after the next one
+  logic last_read_r;  // next read is the frame's final one
+  logic [CW-1:0] crem_r;  // cells after the current one
+  logic last_cell_r;  // current cell is the frame's last
+  logic [1:0] word_r;  // word of the current cell
+  cell_ptr_t cur_ptr_r;  // current cell
+  logic cur_vld_r;
+  cell_ptr_t nxt_ptr_r;  // next cell, when it came back before the current one ended
+  logic nxt_vld_r;
+  ped_desc_t pkt_r;
+  byte_idx_t last_b_r;
+  logic [PLAN_IDX_W-1:0] pidx_r;  // plan RAM entry of the frame walked (sent frames in turn)
 
-  logic                   c_act;
-  logic                   c_disc;
-  logic                   c_first;
-  logic                   c_last_read;
-  logic                   c_last_cell;
-  logic      [       1:0] c_word;
-  logic                   c_cur_vld;
-  cell_ptr_t              c_cur_ptr;
-  ped_desc_t              c_pkt;
-  byte_idx_t              c_last_b;
+  logic c_act;
+  logic c_disc;
+  logic c_first;
+  logic c_last_read;
+  logic c_last_cell;
+  logic [1:0] c_word;
+  logic c_cur_vld;
+  cell_ptr_t c_cur_ptr;
+  ped_desc_t c_pkt;
+  byte_idx_t c_last_b;
+  logic [PLAN_IDX_W-1:0] c_pidx;
+  logic [PLAN_IDX_W-1:0] pidx_next;
 
-  assign c_act       = act_r || load;
-  assign c_disc      = load ? !i_tx_enable : disc_r;
-  assign c_first     = load || first_r;
+  assign c_act = act_r || load;
+  assign c_disc = load ? !i_tx_enable : disc_r;
+  assign c_first = load || first_r;
   assign c_last_read = load ? ld_last_read : last_read_r;
   assign c_last_cell = load ? ld_last_cell : last_cell_r;
-  assign c_word      = load ? 2'd0 : word_r;
-  assign c_cur_vld   = load || cur_vld_r;
-  assign c_cur_ptr   = load ? ld_pkt.head : cur_ptr_r;
-  assign c_pkt       = load ? ld_pkt : pkt_r;
-  assign c_last_b    = load ? ld_last_b : last_b_r;
+  assign c_word = load ? 2'd0 : word_r;
+  assign c_cur_vld = load || cur_vld_r;
+  assign c_cur_ptr = load ? ld_pkt.head : cur_ptr_r;
+  // Only the bits this context keeps (desc_trim) pass; the others are constant.
+  assign c_pkt = desc_trim(CFG, load ? ld_pkt : pkt_r);
+  assign c_last_b = load ? ld_last_b : last_b_r;
+  // A frame that is sent takes the port's next plan RAM entry; a discarded one has no plan.
+  assign pidx_next = PLAN_IDX_W'((pidx_r + 1'b1) & PLAN_IDX_W'(PLAN_E - 1));
+  assign c_pidx    = (load && i_tx_enable) ? pidx_next : pidx_r;
 
   // Bubble tail: after the final read, until the plan is known and its bubbles are granted
   logic       tail_r;  // the frame's reads are done, bubbles may follow
@@ -205,9 +223,9 @@ module ita_ped_rdctx
   // the next cell's (a cell of several words asks for its successor with its first read). A
   // pointer never arrives in a load cycle (asserted: only during a walk).
   assign eff_vld = c_cur_vld || i_nxt_arrive;
-  assign eff_ptr = c_cur_vld ? c_cur_ptr : i_nxt_ptr;
+  assign eff_ptr = cfg_ptr(CFG, c_cur_vld ? c_cur_ptr : i_nxt_ptr);
   assign nxt_in_vld = nxt_vld_r || (c_cur_vld && i_nxt_arrive);
-  assign nxt_in_ptr = nxt_vld_r ? nxt_ptr_r : i_nxt_ptr;
+  assign nxt_in_ptr = cfg_ptr(CFG, nxt_vld_r ? nxt_ptr_r : i_nxt_ptr);
   assign end_of_cell = (c_word == 2'(WPC - 1)) || c_last_read;
   assign adv = i_gnt && !tail_r;
   assign adv_cell = adv && end_of_cell;
@@ -232,6 +250,7 @@ module ita_ped_rdctx
     o_tag.w.eop     = c_last_read;
     o_tag.w.discard = c_disc;
     o_tag.w.last_b  = c_last_b;
+    o_tag.w.pidx    = c_pidx;
     o_tag.w.pkt     = c_pkt;
     o_tag.want_next = (c_word == 2'd0) && !c_last_cell && !tail_r;
     if (tail_r) begin
@@ -301,11 +320,11 @@ module ita_ped_rdctx
       rem_r       <= '1;
       last_read_r <= 1'b0;
     end else if (load) begin
-      rem_r       <= adv ? ld_rem_g : ld_rem;
+      rem_r       <= RW'(adv ? ld_rem_g : ld_rem);
       last_read_r <= adv ? ld_last_read_g : ld_last_read;
     end else if (adv) begin
-      rem_r       <= rem_r - len_t'(1);
-      last_read_r <= (rem_r == len_t'(1));
+      rem_r       <= rem_r - RW'(1);
+      last_read_r <= (rem_r == RW'(1));
     end
   end
 
@@ -315,11 +334,11 @@ module ita_ped_rdctx
       crem_r      <= '1;
       last_cell_r <= 1'b0;
     end else if (load) begin
-      crem_r      <= adv_cell ? ld_crem_g : ld_crem;
+      crem_r      <= CW'(adv_cell ? ld_crem_g : ld_crem);
       last_cell_r <= adv_cell ? ld_last_cell_g : ld_last_cell;
     end else if (adv_cell) begin
-      crem_r      <= crem_r - CELL_W'(1);
-      last_cell_r <= (crem_r == CELL_W'(1));
+      crem_r      <= crem_r - CW'(1);
+      last_cell_r <= (crem_r == CW'(1));
     end
   end
 
@@ -337,7 +356,7 @@ module ita_ped_rdctx
   always_ff @(posedge i_clk) begin
     if (load) begin
       disc_r   <= !i_tx_enable;
-      pkt_r    <= ld_pkt;
+      pkt_r    <= desc_trim(CFG, ld_pkt);
       last_b_r <= ld_last_b;
     end
   end
@@ -345,6 +364,15 @@ module ita_ped_rdctx
   always_ff @(posedge i_clk) begin
     if (load || adv) begin
       first_r <= !adv;
+    end
+  end
+
+  // Plan RAM entry (control state: the editor's entries of this port are used in turn)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pidx_r <= '0;
+    end else begin
+      pidx_r <= c_pidx;
     end
   end
 

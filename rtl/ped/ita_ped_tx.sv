@@ -2,10 +2,10 @@
 // the CPU trap stream).
 //
 // Function: reads beats from the transmit FIFO and drives the AXI4-Stream master through a
-// two-entry registered slice (tkeep partial only on the last beat, tuser = abort). After this
-// domain's reset the reader drops beats until a frame's first beat; when the core domain
-// enters reset in the middle of a frame (seen through ita_reset_sync), the frame is ended with
-// one extra beat carrying tlast and tuser.
+// two-entry registered slice (tkeep, partial only on the last beat, decoded from the beat's
+// byte count after the slice; tuser = abort). After this domain's reset the reader drops
+// beats until a frame's first beat; when the core domain enters reset in the middle of a frame
+// (seen through ita_reset_sync), the frame is ended with one extra beat with tlast and tuser.
 // Pause: i_pause holds a frame's first beat in the FIFO; a started frame is sent to its end.
 // Underrun: a started frame never finds the FIFO empty before its last beat while the slice
 // can take a beat (the dispatcher's rate rule): asserted, and toggles o_underrun_tgl.
@@ -74,14 +74,14 @@ module ita_ped_tx
     sl_data = '0;
     sl_data.cnt = !abort_now && core_up_n;
     if (abort_now) begin
-      sl_data.last = 1'b1;
-      sl_data.user = 1'b1;
-      sl_data.keep = 8'h01;
+      sl_data.last  = 1'b1;
+      sl_data.user  = 1'b1;
+      sl_data.nb_m1 = 3'd0;
     end else begin
-      sl_data.last = i_rbeat.last;
-      sl_data.user = i_rbeat.user;
-      sl_data.keep = i_rbeat.last ? keep_of(i_rbeat.nb_m1) : 8'hff;
-      sl_data.data = i_rbeat.data;
+      sl_data.last  = i_rbeat.last;
+      sl_data.user  = i_rbeat.user;
+      sl_data.nb_m1 = i_rbeat.last ? i_rbeat.nb_m1 : 3'd7;
+      sl_data.data  = i_rbeat.data;
     end
   end
 
@@ -111,7 +111,7 @@ module ita_ped_tx
   );
 
   assign o_tdata = out_data.data;
-  assign o_tkeep = out_data.keep;
+  assign o_tkeep = keep_of(out_data.nb_m1);
   assign o_tlast = out_data.last;
   assign o_tuser = out_data.user;
 
@@ -123,7 +123,7 @@ module ita_ped_tx
   ped_tx_rec_t rec_r;
 
   assign take      = o_tvalid && i_tready;
-  assign bytes_nxt = bytes_r + len_t'(keep_bytes(out_data.keep));
+  assign bytes_nxt = bytes_r + len_t'(out_data.nb_m1) + len_t'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
