@@ -11,8 +11,8 @@ frame) and the reference RAM. Top module ``ita_bm`` (``rtl/bm/``), parameter ``C
 
 Files: ``ita_bm_pkg.sv`` (constants, internal types, table layouts), ``ita_bm.sv`` (top:
 banks, link RAM, free lists, FIFOs, event merge), ``ita_bm_align.sv`` (frame realignment),
-``ita_bm_write.sv`` (cell allocation, linking, frame records), ``ita_bm_arb.sv`` (bank
-arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join),
+``ita_bm_write.sv`` (cell collection, allocation, linking, frame records), ``ita_bm_arb.sv``
+(bank arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join),
 ``ita_bm_enq.sv`` (enqueue stage: round robin, admission decision), ``ita_bm_adm_cfg.sv``
 (admission configuration and its tables), ``ita_bm_ref.sv`` (reference counts, final FIFO),
 ``ita_bm_walk.sv`` (return of dropped and released frames' cells), ``ita_bm_ta.sv`` (table
@@ -24,13 +24,19 @@ Function
 --------
 
 * **Cells.** A cell is 64 bytes: one core word on Edge-switch, four 128-bit core words on
-  Lab-min (a cell write is four word writes to one cell, one per cycle). A cell pointer
-  (``cell_ptr_t``) uses the low ``log2(CFG.NCELLS)`` bits: the top one of them is the bank,
-  the others the cell index in the bank; the bits above are zero.
-* **Two banks**, one-port each, each with its own free list. The write of a new cell goes to
-  a bank the cell reads do not use in that cycle; with both banks free of reads, to the bank
-  with more free cells (the comparison of the previous cycle's counts). The further words of a
-  Lab-min cell go to that cell's bank.
+  Lab-min. In both configurations a bank holds one cell per RAM address, in four one-port
+  RAMs of 128 bits side by side (RAM q holds bytes 16q to 16q+15 of every cell), and a cell
+  is written in one bank access: on Lab-min the writer collects the first three words of a
+  cell in registers and writes the whole cell with its last word (or with the frame's last
+  word, see "Write first, admit at the end"). A cell read reads one core word: on Lab-min the
+  one RAM of that word, on Edge-switch all four. A cell pointer (``cell_ptr_t``) uses the low
+  ``log2(CFG.NCELLS)`` bits: the top one of them is the bank, the others the cell index in
+  the bank (the RAM address); the bits above are zero.
+* **Two banks**, one-port each, each with its own free list. Every cell write is the write of
+  a new cell and goes to a bank the cell reads do not use in that cycle; with both banks free
+  of reads, to the bank with more free cells (the comparison of the previous cycle's counts).
+  So the buffer takes one cell write and one cell read in every cycle, the architecture's
+  budget, on both configurations: on Lab-min a cell write needs a bank in one cycle of four.
 * **Join.** Descriptors arrive from the resolver at fixed latency, in frame order, without a
   ready; they wait in the descriptor FIFO (``ita_pkg::DESC_CREDITS`` = 32 entries). The parser
   holds one credit per entry; ``o_res_credit`` returns one when a descriptor leaves the FIFO.
@@ -48,11 +54,17 @@ Function
   at or past lane L, that word gives two cell words: it takes two cycles in the aligner (the
   flush cycle), and the input waits one cycle. A word that ends one frame and starts the next
   ends the first and loads the carry for the second in the same cycle.
-* **Write first, admit at the end.** Each cell word is written when the bank arbiter grants
-  it. The first word of each cell takes a cell from the granted bank's free list and writes the
-  link entry of the frame's previous cell (link[previous] = new). The frame's last cell word
-  pushes a frame record (head cell, cell count, exhaustion flag, counted length, source port,
-  error marks) into the frame record FIFO (32 entries).
+* **Write first, admit at the end.** Each cell is written as soon as its words are there.
+  A cell word that is not the last of its cell (Lab-min: words 0 to 2) goes into the collect
+  register of its position in the cycle it arrives, without a bank access. The cell's last
+  word (word 3, or the frame's last word when the frame ends inside the cell) asks the bank
+  arbiter for the write; in the cycle it is granted the cell is taken from the granted bank's
+  free list, the collected words and this word are written in that one access, and the link
+  entry of the frame's previous cell is written (link[previous] = new). A frame's last cell
+  that ends before its word 3 writes only the RAMs of the words it has. The frame's last cell
+  word pushes a frame record (head cell, cell count, exhaustion flag, counted length, source
+  port, error marks) into the frame record FIFO (32 entries). On Edge-switch every cell word
+  is a cell's last word and the collect registers do not exist.
 * **Join.** When a frame record and a descriptor are both at their FIFO heads, the frame
   is dropped with exactly one reason, in this order of precedence, or passed on:
 
@@ -81,9 +93,9 @@ Function
   = global queue id = port x ``NQUEUES`` + queue). An exhausted ``ACT_GROUP`` frame has no
   single queue and is counted on ``o_evt_drop_core`` only. The join takes one frame per cycle;
   it waits while its outcome cannot go on (enqueue stage busy with a request of the
-  replicator, replicator's frame FIFO full, walk queue or release reserve full, below), and a
-  join drop also waits in a cycle in which the enqueue stage decides a unicast request (the
-  two drop sources share the event outputs; at most two cycles).
+  replicator, replicator's frame FIFO full, walk queue full; never on the release queue,
+  below), and a join drop also waits in a cycle in which the enqueue stage decides a unicast
+  request (the two drop sources share the event outputs; at most two cycles).
 * **Drops of the editor.** The editor's drop events (``i_evt_drop_ped``) pass to
   ``o_evt_drop_core`` in cycles without a BM drop; in a cycle with one,
   ``o_evt_drop_ped_busy`` is high and the editor holds its event. ``o_irq_exhausted`` and
@@ -196,12 +208,23 @@ cell's pointer, two RAMs by bank), says when the cells go back.
   request) always has the update slot of its cycle; a final takes a cycle without a cell read
   request carrying ``deref``. A final that waited ``BM_W_WAIT`` = 16 cycles raises the read
   hold and goes in the cycle without a read that the hold makes (`Wait bounds`_).
-* **Release reserve.** A release cannot wait (it comes from a cell read). The release queue
-  (``bm_rel_d(CFG)`` frames: Edge-switch 1,024, Lab-min 64) therefore keeps one entry for every
-  frame handed to the replicator and not yet released (a *live* multicast frame): the join
-  hands over a multicast frame only while live frames plus release-queue entries are below
-  ``bm_rel_d(CFG)``. With more live multicast frames than that, the next multicast frame (and
-  the frames behind it) waits at the join.
+* **Release queue bound.** A release cannot wait (it comes from a cell read). The release
+  queue has as many entries as the buffer has cells (``bm_rel_d(CFG)`` = ``CFG.NCELLS``:
+  Edge-switch 16,384, Lab-min 256). Every frame handed to the replicator and not yet released
+  (a *live* multicast frame) and every frame in the release queue holds its head cell, which
+  returns to its free list only after the walker has taken the frame from the release queue;
+  two such frames never share a head cell. So live multicast frames plus release-queue entries
+  never exceed ``CFG.NCELLS``, a release always finds an entry, and the join hands a
+  multicast frame to the replicator without looking at the release queue: the number of live
+  multicast frames is bounded only by the buffer (admission and exhaustion). Asserted: the
+  release queue is never pushed full (``a_rel_overflow``), and live frames plus queued
+  releases stay within ``CFG.NCELLS`` (``a_rel_bound``). An entry keeps the head cell and the
+  cell count at the configuration's widths (``cptr_w(CFG)`` + ``fcell_w(CFG)`` bits).
+* **Why not a drop.** A smaller queue with a drop (a counted reason) of a multicast frame at
+  the join when it is full would save the queue's RAM, but it would drop frames while the
+  buffer still has room, for a limit the specification does not have; the bound above costs
+  no frame. The queue is a RAM FIFO (``ita_ram_fifo``) of 22 x 16,384 bits on Edge-switch,
+  about 4 % of the packet buffer's bits, and 14 x 256 on Lab-min.
 * **Unicast frames** keep freeing their cells as they are read (``free``); a copy (``mcast``
   = 1) never sets ``free``.
 
@@ -334,7 +357,7 @@ debug bench of the RTL work printed the two enqueue figures (see `Verification s
    * - last word taken (``i_vld & o_rdy``) to ``o_enq.vld``, descriptor already there,
        enqueue stage free
      - **5**; **6** when the last word needs a flush cycle; longer while a write is held back
-       by a read (each word at most ``BM_CLAIM_MAX`` = 96 cycles, see `Wait bounds`_)
+       by a read (each cell write at most ``BM_CLAIM_MAX`` = 96 cycles, see `Wait bounds`_)
    * - descriptor (``i_desc_vld``) to ``o_enq.vld``, frame already written
      - **4** (join in the cycle the descriptor shows at the FIFO head, stage 1, stage 2, the
        output register)
@@ -371,10 +394,12 @@ against its 40 cycles by the top-level run ``idle_latency``. "Descriptor and fir
 read 4": BM's share is ``BM_RD_LAT`` = 3.
 
 Write path, per word: input slice (registered ``o_rdy``), aligner (funnel: a 2-to-1 select and
-an NL-to-1 lane select), writer and bank arbiter (combinational on the slice output and the
-read request of the cycle), then the bank RAM's input. The frame record is pushed in the cycle
-of the last cell write; the record FIFO shows it the next cycle; the admission is
-combinational on both FIFO heads and registers its outputs.
+an NL-to-1 lane select), writer (a word that does not end its cell goes into its collect
+register; a cell's last word forms the cell from the collect registers and itself, a 2-to-1
+select per word) and bank arbiter (combinational on the slice output and the read request of
+the cycle), then the bank RAMs' inputs. The frame record is pushed in the cycle of the last
+cell write; the record FIFO shows it the next cycle; the admission is combinational on both
+FIFO heads and registers its outputs.
 
 Read path, request in cycle t:
 
@@ -408,10 +433,12 @@ Edge-switch figures first, Lab-min in brackets. "Access rate" is per core cycle 
      - width x depth
      - ports
      - access rate
-   * - packet buffer, 2 banks x 4 (1) RAMs of 128 bits side by side
-     - each 128 x 8,192 (128 x 512: 128 cells x 4 words)
+   * - packet buffer, 2 banks x 4 RAMs of 128 bits side by side, one cell per address
+     - each 128 x 8,192 (128 x 128)
      - one-port (``ita_ram_1p``)
-     - per bank one access: a cell read, a cell write or a table access
+     - per bank one access: a cell read (the RAMs of its word: 4 (1)), a cell write (all four
+       RAMs, fewer for a frame's last cell on Lab-min) or a table access (the RAM of its
+       quarter)
    * - link RAM (cell -> next cell)
      - 14 x 16,384 (8 x 256)
      - one read, one write (``ita_ram_1r1w``)
@@ -438,13 +465,17 @@ Edge-switch figures first, Lab-min in brackets. "Access rate" is per core cycle 
      - one read, one write
      - one read-modify-write per cycle (dereference, else final); sweep at init
    * - release queue
-     - ``$bits(bm_walk_t)`` x ``bm_rel_d(CFG)``: 28 x 1,024 (28 x 64)
+     - (``cptr_w(CFG)`` + ``fcell_w(CFG)``) x ``CFG.NCELLS``: 22 x 16,384 (14 x 256)
      - one read, one write
      - one push (release), one pop (walker)
    * - final FIFO
      - ``$bits(bm_fin_t)`` x 8
      - flops
      - one push (enqueue stage), one pop (reference update)
+   * - collect registers (Lab-min only)
+     - 3 x 128 flops
+     - registers
+     - one word in per cycle; read with the cell write
 
 The RAM wrappers keep arrays of 4,096 bits and less in flops (the FIFOs on Lab-min, the walk
 queue). Each FIFO (``ita_ram_fifo``) keeps two entries in an output buffer and reads its RAM
@@ -461,8 +492,10 @@ Hazards and how they are resolved
   queued read: while reads to the write's bank keep the queue occupied (each new read to the
   same bank as the queued one is queued again), the write waits. After ``BM_W_WAIT`` = 16
   cycles in a row it asks for the read hold (`Read hold`_), which leaves the queue empty for
-  one cycle, and goes then. On Edge-switch a write is bound to one bank only when the other
-  bank has no free cell, on Lab-min for the second to fourth word of each cell.
+  one cycle, and goes then. Every write is the write of a new cell, so a write is bound to
+  one bank only when the other bank has no free cell; with free cells in both banks it is
+  held only in a cycle in which the queued read and the new read take both banks (or a
+  claiming table access one of them), and it goes in the next cycle.
 * **Bank and link port claims under a read in every cycle.** Once the read queue holds a
   read of bank B and the editor reads bank B in every cycle, bank B is taken in every cycle
   (the queued read must go, the new read is queued again to keep the fixed latency), and a
@@ -545,7 +578,7 @@ the bound, ``ita_bm_hold``):
        side of a pair at the previous conflict
 
 So the join never waits unboundedly behind a stream of cell reads: a walk queue or release
-queue entry is freed, and each word is written, within a bounded time. These bounds are
+queue entry is freed, and each cell is written, within a bounded time. These bounds are
 per step; under an unbroken stream of cell reads of one bank the walker returns one cell per
 hold (one in 32 cycles), which is the price of the fixed read latency.
 
@@ -618,26 +651,33 @@ of a cell or link entry never written returns whatever the RAM holds.
 Assertions
 ----------
 
-Fixed read latency; one access per bank per cycle; the write only on a bank it may use; a held
-read is queued; descriptor FIFO never overflows; no descriptor, cell read or enqueue before the
-init sweep; free counts within the bank size; FIFO push into a full FIFO, pop of an empty head,
-count against the entries held; the aligner's framing (no word outside a frame, no start inside
-a frame, start lane in range, frame length between 60 bytes and the configuration's largest
-frame); the writer's grants; the join (source port, length); a drop
-descriptor carries a reason; the enqueue stage's round robin grants one request per cycle
-and only a waiting one; the reference count (`Multicast references`_); the release reserve
-(release queue never overflows); the wait bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free
+Fixed read latency; one access per bank per cycle; the write only on a bank with a free cell;
+the bank rule (a write takes the bank of a new read only when it was held back in the previous
+cycle and no other bank with a free cell is left to it; a write is held back only when every
+bank with a free cell is taken); every bank access takes at least one of its RAMs, a cell write
+the first; a held read is queued; descriptor FIFO never overflows; no descriptor, cell read or
+enqueue before the init sweep; free counts within the bank size; FIFO push into a full FIFO, pop
+of an empty head, count against the entries held; the aligner's framing (no word outside a
+frame, no start inside a frame, start lane in range, frame length between 60 bytes and the
+configuration's largest frame); the writer's grants; the collected cell written once (Lab-min,
+simulation only: no word position collected twice, a cell write finds every earlier word of its
+cell collected, a cell written before its word 3 only as a frame's last cell); a cell's last word
+taken only with its write or discarded; the join (source port, length); a drop descriptor
+carries a reason; the enqueue stage's round robin grants one request per cycle and only a
+waiting one; the reference count (`Multicast references`_); the release queue bound (never
+pushed full; live multicast frames plus queued releases within ``CFG.NCELLS``; an entry fits its
+widths); the wait bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free
 descriptor; one link writer and one push source per bank per cycle; the editor's event held
-while busy; the table-access response two cycles after service; the outcome of a read hold
-that the editor honoured (no read request in the cycle after it): a claiming link read
-served in that cycle, a claiming cell access in the cycle after, a claiming held write in the
-cycle after unless a table access takes a bank then (``ita_bm_hold``). That the editor honours
-the hold is asserted in the editor (:doc:`ped`, ``a_hold_no_read``), not here: a read that
-comes anyway is served at its fixed latency, and the claim waits as it would without the
-hold, which a bench that plays the editor without the hold sees. Simulation only (under ``ifndef SYNTHESIS`` because synthesis has no use
-for them): a shadow allocated bit per cell (no cell allocated twice, no cell freed twice, no
-read of a free cell); a count of the cycles since the last hold, apart from the gap counter
-(holds at least ``BM_HOLD_GAP`` cycles apart).
+while busy; the table-access response two cycles after service; the outcome of a read hold that
+the editor honoured (no read request in the cycle after it): a claiming link read served in that
+cycle, a claiming cell access in the cycle after, a claiming held write in the cycle after
+unless a table access takes a bank then (``ita_bm_hold``). That the editor honours the hold is
+asserted in the editor (:doc:`ped`, ``a_hold_no_read``), not here: a read that comes anyway is
+served at its fixed latency, and the claim waits as it would without the hold, which a bench
+that plays the editor without the hold sees. Simulation only (under ``ifndef SYNTHESIS`` because
+synthesis has no use for them): a shadow allocated bit per cell (no cell allocated twice, no
+cell freed twice, no read of a free cell); a count of the cycles since the last hold, apart from
+the gap counter (holds at least ``BM_HOLD_GAP`` cycles apart).
 
 Known limitations
 -----------------
@@ -655,27 +695,60 @@ Known limitations
 * The admission decision uses the free-cell count of two cycles before and QM's counts of
   the dequeues up to the cycle before; cells written in those cycles by frames still being
   written are not in it (write first, admit at the end).
-* More live multicast frames than the release reserve (Edge-switch 1,024, Lab-min 64) make
-  the join wait: a port that holds many copies (paused, or slow) can hold up the input of
-  every port. The top-level run ``route_change`` of the Edge-switch shows it (copies queued
-  for the CPU port fill the reserve, the join holds, the ingress overflows); it stays in the
-  suite as a known failure. Not fixed in this release: the reserve is not sized to the
-  multicast frames the buffer can hold, and a multicast frame is not dropped when the
-  reserve is full.
-* Defect, Lab-min: the second to fourth word of a cell must be written to the cell's bank,
-  and a cell read of that bank goes first; with reads in about half the cycles the writer
-  takes about 0.8 words per cycle, below the architecture's budget of one cell write and one
-  cell read per cycle (the Edge-switch, where a cell is one core word, is not affected). The
-  top-level run ``incast`` of Lab-min shows it (ingress overflow) and stays in the suite as
-  a known failure. The fix planned: Lab-min banks as four 128-bit RAMs side by side, a
-  cell's words collected in the writer and written in one access to the bank the read does
-  not use.
+* A cell write held back by the reads (every bank with a free cell taken in the cycle of a
+  cell's last word: the queued and the new read, or the one bank left with free cells) holds
+  the input for that cycle. With free cells in both banks a read is queued only behind a
+  claiming table access or a held write, so under traffic this is rare; with one bank full
+  and a stream of reads to the other it is the wait bound of `Wait bounds`_.
+* The number of live multicast frames is bounded only by the buffer: a port that holds many
+  copies (paused, or slow, such as the CPU port) keeps their frames' cells until admission
+  (per-queue thresholds, `Enqueue stage and admission`_) or exhaustion drops what follows.
+  With the thresholds off (their reset state) such a port can take the whole buffer.
+* The Lab-min packet buffer is eight RAMs of 128 bits x 128 (four per bank, one cell per
+  address). The RAM map of :doc:`integration` ("RAMs") builds each of them from one
+  256 x 256 one-port macro, a quarter of whose bits are used: eight macros for the 16 KiB
+  buffer. Two RAMs of 256 bits per bank would halve that, at the cost of a read-modify-write
+  for a table write of one quarter; not done in this revision.
 * No table access reads the reference RAM.
 
 Verification status
 -------------------
 
-Multicast references, the enqueue stage with admission, the wait bounds (this revision), run
+Whole-cell writes (both configurations one cell per bank address, Lab-min cells collected
+and written in one access) and the release queue of ``CFG.NCELLS`` entries (this revision):
+
+* ``make lint`` (Verilator ``-Wall`` and slang on both tops, Verible's format check of every
+  file): clean. ``make elab``: clean on both configurations.
+* Top level, Lab-min, each run by its make target (one result file each): ``incast``,
+  ``random_unicast``, ``buffer_exhaust``, ``mc_random``, ``counters``, ``trace``: passed.
+  ``incast`` (seed 79): the parser input held back in 0 of the window's 60,801 cycles (11,526
+  with the per-word writes of the earlier revision), no frame to ports 1 to 3 lost, port 0
+  never idle with data queued.
+* Top level, Edge-switch: ``incast``, ``mc_target``, ``mc_random``, ``line_rate``: passed.
+  ``route_change`` (seed 47) fails, with frames lost to ``DROP_BUF_EXHAUSTED``; located with
+  counters added to a copy of the bench (not in the project): the join never waits on the
+  release queue, live multicast frames grow past the earlier release reserve of 1,024 (940 at
+  core cycle 138,299, 1,278 at 148,299) to 2,267 at 179,555, when the buffer has no free cell
+  left. The cells are queued for ports 2, 3 and 4 (3,345, 3,894 and 4,512 cells) and the CPU
+  port (7,932; a multicast frame's cells count in each queue of its copies), whose transmitters
+  run without a gap (ports 2 to 4: 6,250 beats in every 6,250 transmit cycles) or at the
+  CPU-port consumer's rate (about 2,200 beats in 3,200 cycles, the bench's 70 % ready) while
+  their queues grow: the run offers these ports more than they carry for longer than the buffer
+  holds. Admission thresholds are off in the run (reset state), and the model does not time the
+  exhaustion drops: the 9,298 frames the scoreboard finds lost are the 9,298
+  ``DROP_BUF_EXHAUSTED`` drops the switch counted, and at quiescence all 16,384 cells are free
+  with no frame waiting for the walker. Before this revision the same load filled the release
+  reserve instead and the ingress overflowed.
+* ``make test TB=bmqm``, both configurations, with the bench reworked for this organization
+  (its bank probe, the runs ``rate`` and ``reserve``; test plan, buffer-manager chapter): 32
+  of 32 runs passed. ``rate``: 2,000 words taken in 2,000 cycles with cell reads of the same
+  bank in 55.7 % and 70.8 % of the cycles (Lab-min), 53.6 % and 69.3 % (Edge-switch), no word
+  waiting. ``reserve``: 128 (Lab-min) and 8,192 (Edge-switch) live multicast frames, more than
+  the earlier release reserve, every one handed to the replicator and the 200 unicast frames
+  behind them decided without the join waiting.
+* Not run: coverage; formal proofs; the other top-level runs (``make test``).
+
+Multicast references, the enqueue stage with admission, the wait bounds (earlier revision), run
 while the RTL was written:
 
 * Lint: ``verilator --lint-only -Wall`` on ``ita_esw_lab`` and ``ita_esw_edge`` and on

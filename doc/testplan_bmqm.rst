@@ -43,11 +43,12 @@ requests and ``o_mc_res``), which it observes but does not drive.
    * - ``make test TB=bmqm``
      - Edge-switch and Lab-min
      - ``smoke``, ``random``, ``sameq``, ``exhaust``, ``errors``, ``reset``, ``bank``,
-       ``claim``, ``mcast``, ``adm``, ``bound``, ``errors_mc``, ``exhaust_mc``, ``reset_mc``
+       ``claim``, ``mcast``, ``adm``, ``bound``, ``errors_mc``, ``exhaust_mc``, ``reset_mc``,
+       ``rate``, ``reserve``
    * - ``make test TB=bmqm_pd``
      - Lab-min with a pool of 16 packet descriptors (the build define ``ITA_TB_NPDS=16``
        sets ``NPDS`` for both units); not a shipped configuration
-     - ``exhaust``, ``random``
+     - ``exhaust``, ``random``, ``mcast``
 
 ``bmqm_pd`` exists to reach ``DROP_NO_DESCRIPTOR``. In both shipped configurations every
 enqueued frame holds at least one cell and there are as many descriptors as cells, so the
@@ -234,8 +235,13 @@ Interfaces, Pipeline and latency, Tables, Init sweep) and "Queue manager (QM)".
 * **Flow control.** Runs that must not exhaust the buffer place a frame only if an upper
   bound of the cells in use, plus the frame's cells, fits in the buffer. A cell leaves the
   bound when its freeing read has been answered. A dropped frame's cells leave it when a
-  ``TBL_BM_STATUS`` read issued after the drop shows no frame waiting for the walker; a
-  multicast frame's cells leave it the same way once the model has released the frame.
+  ``TBL_BM_STATUS`` read issued after the drop shows no frame waiting for the walker. A
+  multicast frame's cells leave it once the model has released the frame (every copy decided
+  and every enqueued copy read back), a ``TBL_BM_ADM`` read issued after that showed no final
+  waiting, and a ``TBL_BM_STATUS`` read issued at least 8 cycles after that one shows no frame
+  waiting for the walker: a frame's final may take its update slot, and so release the
+  frame, after the last copy's read (chapter "Buffer manager (BM)", Multicast references,
+  Pipeline), and a status read between the two would show nothing waiting.
 * **Leak check additions.** ``TBL_BM_ADM``: free cells = ``NCELLS``, no live multicast frame,
   no release-queue entry, no final waiting; ``TBL_MCR_STATUS``: no frame in the frame FIFO or
   the pipeline, init done; ``o_buf_used`` = 0; no copy of the model undecided and no
@@ -244,31 +250,43 @@ Interfaces, Pipeline and latency, Tables, Init sweep) and "Queue manager (QM)".
 Probe of internal signals
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ita_tb_bmqm_probe`` checks the bank rule of the chapter "Buffer manager (BM)" (Function,
-"Hazards and how they are resolved") every cycle. It reads these signals inside ``ita_bm``:
+``ita_tb_bmqm_probe`` checks the bank rule and the bank organization of the chapter "Buffer
+manager (BM)" (Function, RAMs, "Hazards and how they are resolved") every cycle. The
+organization it checks is the chapter's: in both configurations a bank is four one-port RAMs
+of 128 bits side by side with one cell per address (RAM q holds bytes 16q to 16q+15 of every
+cell); a core word of a cell is the RAMs of its bytes (Edge-switch: all four; Lab-min: RAM w
+for word w); every cell write is the write of a whole new cell in one access. It reads these
+signals inside ``ita_bm``:
 
-* ``bk_ce``, ``bk_we`` and ``bk_addr``: the bank RAM ports;
-* ``w_req`` and ``w_new``: the writer's request and its new-cell flag;
+* ``bk_ce``, ``bk_we``, ``bk_addr`` and ``bk_sub``: the bank RAM ports (enable, write, cell
+  index, the RAMs of the bank that take part);
+* ``w_req``: the writer's request for a cell write;
 * ``t_go`` and ``t_bank``: the table-access grant and its bank;
 * ``fl_count``: the free count of each bank.
 
 It also reads the cell read request and the table-access bus. It checks:
 
-* a new read goes at once, or is queued and goes in the next cycle, and no bank is read
-  without a read request;
+* a new read goes at once, at its cell and on the RAMs of its word, or is queued and goes in
+  the next cycle with the same cell and RAMs, and no bank is read without a read request;
+* a cell write is one access on the RAMs of the cell's first words from RAM 0 (all four but
+  for a frame's last cell that ends before its last word, on Lab-min), on a bank with a free
+  cell;
 * a cell write never takes the bank of a queued read, nor the bank of a new read of the same
   cycle, except for a write held back in the previous cycle that may use no other bank; that
   new read is then queued;
 * at most one cell write per cycle, and only with a write request;
-* a new cell in a cycle without a read or a table access goes to the bank that had more free
-  cells in the previous cycle (when it may use that bank);
+* a cell write in a cycle without a read or a table access goes to the bank that had more
+  free cells in the previous cycle (when it may use that bank);
 * a write is held back only when every bank it may use is taken, and a write held in the
   previous cycle yields only to the queued read or a table access;
 * a new read is held back only behind a queued read, a table access or a held write;
-* on Lab-min the further words of a cell go to that cell, and a new cell starts at its first
-  word;
+* a table access uses one RAM of its bank;
 * a table access takes a bank from a write or a new read only after 16 cycles since its
   ``TBL_BM_CELL`` request (the chapter's figure, a parameter of the probe).
+
+The probe does not read the buffer's contents: they are checked at the units' ports (every
+frame read back byte for byte) and through ``TBL_BM_CELL``, whose index stays {cell, quarter}
+whatever the RAM organization, against the frames as the bench sent them.
 
 Violations are errors. The probe also counts the cases it saw, and the ``bank`` run's goals
 use those counts. Renaming these signals inside ``ita_bm`` breaks the bench's build.
@@ -287,12 +305,16 @@ the same way:
   every queue with zero packets and cells, and ``o_q_pkts`` zero; no live cell in the model;
 * latency lines: the cell read latency, the dequeue latency, the bypass latency (enqueue to
   dequeue response, 0 + ``QM_DEQ_LAT``) and the descriptor-to-enqueue latency (frames written
-  at least 64 cycles before their descriptor). Each line prints the measured minimum and
-  maximum and "match" only when both are the chapter's figure; a mismatch is an error. Every
-  run must measure the cell read and the dequeue latency; ``smoke``, ``random`` and ``sameq``
-  must also measure the bypass latency, and ``smoke`` and ``random`` the
-  descriptor-to-enqueue latency. A latency a run must measure and has no sample of is an
-  error; the others print "not measured in this run (not one of its measurements)".
+  at least 64 cycles before their descriptor, the frame before joined before the descriptor,
+  no copy request of the replicator and no frame handed to it within the two cycles before
+  the descriptor, and fewer earlier dropped frames not yet confirmed back through
+  ``TBL_BM_STATUS`` than the walk queue's 16 entries, so that the join cannot have waited for
+  room in it). Each line prints the measured minimum and maximum and "match" only when both
+  are the chapter's figure; a mismatch is an error. Every run must measure the cell read and
+  the dequeue latency; ``smoke``, ``random`` and ``sameq`` must also measure the bypass
+  latency, and ``smoke`` and ``random`` the descriptor-to-enqueue latency. A latency a run
+  must measure and has no sample of is an error; the others print "not measured in this run
+  (not one of its measurements)".
 
 .. list-table::
    :header-rows: 1
@@ -493,10 +515,10 @@ the same way:
      - bmqm, 41, 300, ``+mc_pct=30``
      - Three rounds: the scheduler stopped; the dispatcher reads the first cell of one
        enqueued frame in every cycle except the cycle after a read hold (no ``free``, no
-       ``deref``), while frames (30 % drop descriptors, 30 % multicast kinds) are written:
-       on Lab-min 60 to 384 bytes until about half the buffer is taken, on Edge-switch 1,519
-       bytes to the largest frame until five eighths of it are (the bank that is not read
-       runs out, and new cells must go to the read bank), at most 300 frames a round. Every
+       ``deref``), while frames (30 % drop descriptors, 30 % multicast kinds; Lab-min 60 to
+       384 bytes, Edge-switch 1,519 bytes to the largest frame) are written until five
+       eighths of the buffer are taken (the bank that is not read runs out, and new cells
+       must go to the read bank), at most 300 frames a round. Every
        frame must get its outcome under the reads; then ``TBL_BM_STATUS`` must show nothing
        waiting for the walker within 2 x 96 cycles per dropped cell so far. At the end the
        longest run of cycles one cell write was held back (probe) must be at most
@@ -513,6 +535,50 @@ the same way:
      - those of the run, and: multicast frames with an error mark after two or more cells;
        multicast frames exhausted in their middle, 3 times; a reset with multicast frames not
        yet released
+   * - ``rate``
+     - bmqm, 61, -
+     - The write rate under reads of one bank (architecture chapter: one cell write plus one
+       cell read per cycle; chapter "Buffer manager (BM)", Function, Two banks). The
+       scheduler is stopped; one frame (60-192 bytes) is enqueued to a locked queue, and the
+       dispatcher model reads a random word of its first cell (no ``free``) in a set share of
+       the cycles and issues no other read. Long frames follow back to back: half of them
+       the largest frame, the others half the largest frame to the largest, each on lane 0 of
+       a new word (no shared word, no flush cycle), the descriptor when the frame is placed,
+       no bus gaps. Half the time a frame is forwarded to the locked queue while a quarter
+       of the buffer is left for such frames; the others are dropped by their descriptor (the
+       walker returns their cells while the reads go on). Two windows of 2,000 cycles, after 300
+       cycles at their share: reads of the bank in 55 % and in 70 % of the cycles. In each
+       window the test counts the words taken, the cycles a word waited for ``o_rdy`` and
+       the cycles without a word offered; it asserts one word taken in every cycle (the
+       budget of one core word per cycle while the input offers one: no input hold), a word
+       offered in every cycle (else the measurement is void) and reads of the bank in at
+       least half the cycles. Each window prints a RATE line (cycles, first cycle, read
+       share, words, waits, words per cycle against the budget). After the windows, under
+       the reads, every quarter of the first four frames of the locked queue holding frame
+       bytes is read through ``TBL_BM_CELL`` along its chain (``TBL_BM_LINK``) and compared
+       with the frame as sent; then the reads stop and the frames are read back.
+     - two windows; frames started in each; frames forwarded and dropped under the reads;
+       cell quarters read through ``TBL_BM_CELL`` under the reads
+   * - ``reserve``
+     - bmqm, 67, 200
+     - Half the buffer's cells held by live multicast frames (chapter "Buffer manager (BM)",
+       Multicast references, release queue; Join: the join never waits on the release
+       queue). Forwarded frames of 60-128 bytes (one or two cells) with a copy to the CPU
+       port, one per two cells of the buffer (Edge-switch 8,192, Lab-min 128): their unicast
+       copies go to one queue of a MAC port locked against dequeues, their CPU copies are
+       dequeued and read, so every frame stays live. Then 200 unicast frames of
+       60-512 bytes to every other queue, dequeued and read. In each phase the join must
+       keep taking frames: every multicast frame handed to the replicator, every unicast
+       frame with its outcome, and never 2,000 cycles without one while frames are pending,
+       with none released. With everything else idle, ``TBL_BM_ADM`` must show the model's
+       live frames (every frame handed over), no release-queue entry and no final waiting;
+       16 of the live frames' cells are read through ``TBL_BM_CELL`` against the frames as
+       sent. Then the queue is unlocked, every copy read and dereferenced, every frame
+       released (the most release-queue entries seen in ``TBL_BM_ADM`` is printed), and the
+       leak check reads every cell back and the reference state clean. Where a phase fails,
+       the queue is unlocked at once and the run drains.
+     - every frame live at once in ``TBL_BM_ADM``; the unicast frames behind them; cell
+       quarters read through ``TBL_BM_CELL``; every copy read with one dereference
 
 Not covered
 ~~~~~~~~~~~
@@ -531,8 +597,16 @@ Not covered
   hold waits for the gap. A hold that BM raises without need is not detected. The outcome
   assertions inside ``ita_bm_hold`` run in every run but are the design's own.
 * Table writes of cells and link entries under traffic.
-* BM throughput (one word per cycle with valid held high), and the last-word-to-enqueue
-  latency while a write is held back. The latencies are measured on an idle pair only.
+* Which RAMs the write of a frame's last cell takes on Lab-min: the probe accepts the RAMs of
+  any number of a cell's first words, and does not know the frame's length, so a write of all
+  four RAMs for a shorter last cell is not found (the bytes past a frame's end are not
+  defined, and no port shows them). Run on a copy of the unit with that fault: ``smoke`` and
+  ``rate`` on Lab-min passed.
+* BM throughput with valid held high is measured by ``rate`` only, for frames on lane 0 of a
+  new word (no shared words, no flush cycles) under reads of one bank in 55 % and 70 % of the
+  cycles; not under reads of both banks, nor with a table access claiming a bank. The
+  last-word-to-enqueue latency while a write is held back is not measured; the latencies are
+  measured on an idle pair only.
 * What the units do with the frames in flight at a reset: the models forget them. Only the
   state after the init sweep and the traffic after it are checked. The two units are always
   reset together.
@@ -547,8 +621,9 @@ Not covered
   empty at quiescence, no cell shared by two live frames); the reference RAM is not read (no
   table shows it). A copy read to its end and dereferenced before the enqueue stage posted the
   frame's final happens when the scheduler dequeues a copy in its enqueue cycle, but no goal
-  counts it. The release reserve (join waiting with more live multicast frames than the
-  release queue holds) and a full final FIFO are not goals. Writes of list entries while
+  counts it. The release queue is never filled near its size: in ``reserve`` the walker
+  keeps up with the releases (the most entries seen is printed, not a goal); a full final
+  FIFO is not a goal either. Writes of list entries while
   frames use them are not driven (the lists are written before the traffic). The claim of a
   ``TBL_MCR_LIST`` read under a candidate issue in every cycle is not driven: the lists are
   read back on an idle replicator only. ``TBL_MCR_STATUS`` is read at quiescence only (and
@@ -648,6 +723,74 @@ a switch in the design and none is a make target, so they are not repeatable fro
 The first two ran against the replicator before its tag-VID change (``prio_tag``); the log of
 the second also showed copies whose outer-tag operation differed, from that change, which the
 model has followed since.
+
+Bank organization, write rate and live multicast frames: results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The results above were measured on the buffer manager before its banks held one cell per
+address (a Lab-min cell written word by word into word-addressed banks) and before its
+release queue had an entry per cell. With the organization of the chapter "Buffer manager
+(BM)" (RAMs, Function), and the probe, the runs ``rate`` and ``reserve`` and the bench's flow
+control as described above, this revision ran:
+
+``make test TB="bmqm bmqm_pd"`` (``bmqm`` on both configurations, ``bmqm_pd`` on Lab-min):
+35 of 35 runs passed, with no violation of the probe in any run. Figures printed by these
+runs:
+
+* ``rate``, Lab-min: two windows of 2,000 cycles with reads of bank 0 in 55.7 % and 70.8 %
+  of the cycles: 2,000 words taken in each, no cycle in which a word waited, a word offered in
+  every cycle: 1.000 words per cycle, the budget. Edge-switch, reads in 53.6 % and 69.3 %:
+  the same. ``TBL_BM_CELL`` returned the bytes of every quarter read of the forwarded frames
+  under the reads.
+* ``reserve``, Lab-min: 128 live multicast frames handed to the replicator in 834 cycles
+  with none released, ``TBL_BM_ADM`` 128 live frames, no release-queue entry, no final
+  waiting (the model: 128); the 200 unicast frames behind them all had their outcome, the
+  longest 294 cycles after their last word (descriptor delays of up to 300 cycles); at most 57
+  release-queue entries seen while the copies drained. Edge-switch: 8,192 live frames in
+  18,331 cycles, ``TBL_BM_ADM`` 8,192; the longest unicast frame behind them 291 cycles; at
+  most 1 release-queue entry seen. Both: every cell back and the reference state clean at the
+  end.
+* ``bound``: the longest run of cycles one cell write was held back was 29 cycles on Lab-min
+  (137 read holds) and 31 on Edge-switch (9,531), bound 96.
+* Descriptor to enqueue 4 cycles, minimum and maximum, in every run that measures it
+  (Edge-switch ``mcast``: 8 samples); every other LATENCY line matched its chapter's figure.
+
+Two defects of the bench showed in the first runs of this revision and were fixed before the
+runs above: ``mcast`` on Lab-min (seed 31) had a frame exhausted where the bench allowed
+none, since a status read issued between a multicast frame's last copy read and its release
+by the final had let the flow control count its cells as free (the ``TBL_BM_ADM`` read of
+Flow control above); and, with the runs' timing changed by that read, ``mcast`` on
+Edge-switch had no descriptor-to-enqueue sample, since the measurement required every earlier
+dropped frame to be confirmed back (it now requires fewer than the walk queue holds).
+
+The same runs on the buffer manager of the previous revision (cells of Lab-min written word
+by word, a release queue of 1,024 entries on Edge-switch and 64 on Lab-min that the join
+waits for), in a copy of the project with this bench but the probe of that organization (not
+repeatable from the project): 32 of 35 passed. ``rate`` failed on Lab-min, 0.791 and 0.794
+words per cycle (the input held in 418 and 412 of the 2,000 cycles) with reads of one bank
+in 53.4 % and 70.8 % of the cycles, and passed on Edge-switch (1.000 in both windows);
+``reserve`` failed on both configurations, the join taking no frame for 2,000 cycles with 64
+(Lab-min) and 1,024 (Edge-switch) live multicast frames; every other run passed.
+
+Deliberate test bugs of this revision, each applied to a copy of the unit's files outside the
+project tree and run on Lab-min (not repeatable from the project):
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - run
+     - outcome
+   * - bank arbiter: a new cell without a read goes to the bank with fewer free cells
+     - ``bank``, ``rate``
+     - caught by the probe (count rule)
+   * - read pipeline: a cell read of Lab-min enables all four RAMs of its bank
+     - ``smoke``
+     - caught by the probe (read not on the RAMs of its word)
+   * - banks: a cell write enables all four RAMs, also for a frame's last cell that has
+       fewer words
+     - ``smoke``, ``rate``
+     - not caught (both passed): see Not covered
 
 Dispatcher (``dv/tb/ped``)
 --------------------------

@@ -78,16 +78,25 @@ module ita_bm
   localparam int unsigned BIW = bidx_w(CFG);
   localparam int unsigned BAW = baddr_w(CFG);
   localparam int unsigned NSUB = nsub(CFG);
-  localparam int unsigned SW = $clog2(NSUB + 1);
+  localparam int unsigned SW = $clog2(NSUB);
+  localparam int unsigned ROW_W = NSUB * BM_QUARTER_W;
   localparam int unsigned CTLW = $bits(core_ctl_t);
   localparam int unsigned DCW = $clog2(DESC_CREDITS);
   localparam int unsigned WQW = $clog2(BM_WALK_D);
   localparam int unsigned RQD = bm_rel_d(CFG);
   localparam int unsigned RQW = $clog2(RQD);
+  localparam int unsigned RQEW = bm_rel_w(CFG);
+  localparam int unsigned NCW = fcell_w(CFG);
   localparam int unsigned TQ = total_queues(CFG);
   localparam int unsigned NPA = all_ports(CFG);
 
-  if (!cfg_check(CFG) || (WPC * NSUB != 4) || (CPW > CELL_W) || (DB < 4)) begin : g_cfg_error
+  localparam int unsigned SPW = subs_per_word(CFG);
+  localparam bit CFG_VALID = cfg_check(CFG);
+  // Four 128-bit RAMs per bank (one cell per address), the word's RAMs side by side.
+  localparam bit CFG_OK = CFG_VALID && (NSUB == 4) && (WPC * SPW == NSUB) && (CPW <= CELL_W) &&
+      (DB >= 4) && (NCW <= CELL_W);
+
+  if (!CFG_OK) begin : g_cfg_error
     $error("ita_bm: configuration not supported");
   end
 
@@ -114,22 +123,22 @@ module ita_bm
 
   // Free lists
   logic          [                1:0]      fl_head_vld;
-  logic          [            BIW-1:0]      fl_head      [2];
+  logic          [            BIW-1:0]      fl_head        [2];
   logic          [                1:0]      fl_pop;
   logic          [                1:0]      fl_push;
-  logic          [            BIW-1:0]      fl_push_data [2];
-  logic          [              BIW:0]      fl_count     [2];
+  logic          [            BIW-1:0]      fl_push_data   [2];
+  logic          [              BIW:0]      fl_count       [2];
   logic          [                1:0]      fl_done;
   logic                                     no_free;
   logic                                     pref_bank_r;
 
-  // Writer
+  // Writer: one whole cell per write
   logic                                     w_req;
-  logic                                     w_new;
-  logic                                     w_fix_bank;
   logic                                     w_go;
   logic                                     w_bank;
   logic          [            BAW-1:0]      w_addr;
+  logic          [           NSUB-1:0]      w_sub;
+  logic          [          ROW_W-1:0]      w_row;
   logic                                     wl_we;
   logic          [            CPW-1:0]      wl_waddr;
   logic          [            CPW-1:0]      wl_wdata;
@@ -137,19 +146,22 @@ module ita_bm
   // Reads
   logic                                     n_bank;
   logic          [            BAW-1:0]      n_addr;
+  logic          [           NSUB-1:0]      n_sub;
   logic                                     n_go;
   logic                                     q_vld;
   logic                                     q_bank;
   logic          [            BAW-1:0]      q_addr;
+  logic          [           NSUB-1:0]      q_sub;
   logic          [                1:0]      rd_push;
   logic          [            BIW-1:0]      rd_push_idx;
 
-  // Banks
+  // Banks: the access of the cycle, and which of the bank's 128-bit RAMs take part
   logic          [                1:0]      bk_ce;
   logic          [                1:0]      bk_we;
-  logic          [            BAW-1:0]      bk_addr      [2];
-  logic          [     CFG.CORE_W-1:0]      bk_wdata     [2];
-  logic          [     CFG.CORE_W-1:0]      bk_rdata     [2];
+  logic          [            BAW-1:0]      bk_addr        [2];
+  logic          [           NSUB-1:0]      bk_sub         [2];
+  logic          [          ROW_W-1:0]      bk_wdata       [2];
+  logic          [          ROW_W-1:0]      bk_rdata       [2];
 
   // Link RAM
   logic                                     lk_re;
@@ -203,8 +215,10 @@ module ita_bm
   bm_walk_t                                 enq_wq;
   logic                                     rq_push;
   bm_walk_t                                 rq_in;
+  logic          [           RQEW-1:0]      rq_in_packed;
   logic                                     rq_vld;
   bm_walk_t                                 rq_head;
+  logic          [           RQEW-1:0]      rq_head_packed;
   logic                                     rq_pop;
   logic          [              RQW:0]      rq_count;
 
@@ -222,7 +236,6 @@ module ita_bm
   logic                                     u_take;
   logic          [                1:0]      u_inflight;
   logic                                     drop_block;
-  logic                                     rel_room;
   logic                                     handoff;
   logic          [ $clog2(BM_FIN_D):0]      fin_count;
   logic                                     fin_push;
@@ -354,17 +367,18 @@ module ita_bm
       .i_cw_first   (cw_first),
       .i_cw_last    (cw_last),
       .i_cw_info    (cw_info),
+      .i_cw_data    (cw_data),
       .o_cw_take    (cw_take),
       .i_fl_head_vld(fl_head_vld),
       .i_fl_head    (fl_head),
       .i_no_free    (no_free),
       .o_fl_pop     (fl_pop),
       .o_w_req      (w_req),
-      .o_w_new      (w_new),
-      .o_w_fix_bank (w_fix_bank),
       .i_w_go       (w_go),
       .i_w_bank     (w_bank),
       .o_w_addr     (w_addr),
+      .o_w_sub      (w_sub),
+      .o_w_row      (w_row),
       .o_link_we    (wl_we),
       .o_link_waddr (wl_waddr),
       .o_link_wdata (wl_wdata),
@@ -382,8 +396,6 @@ module ita_bm
       .i_n_vld      (i_rd_req.vld),
       .i_n_bank     (n_bank),
       .i_w_req      (w_req),
-      .i_w_new      (w_new),
-      .i_w_fix_bank (w_fix_bank),
       .i_fl_head_vld(fl_head_vld),
       .i_pref_bank  (pref_bank_r),
       .i_t_req      (t_req),
@@ -396,7 +408,10 @@ module ita_bm
   );
 
   // ---------------------------------------------------------------------------------------
-  // Banks: per bank NSUB one-port RAMs of 128 bits side by side
+  // Banks: per bank NSUB one-port RAMs of 128 bits side by side, one cell per address; RAM s
+  // holds bytes 16s to 16s+15 of every cell of the bank. A cell write (the whole cell, or the
+  // words a frame's last cell has) takes the RAMs of its words, a cell read those of its word,
+  // a table access the RAM of its quarter.
   // ---------------------------------------------------------------------------------------
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic q_here;
@@ -422,16 +437,26 @@ module ita_bm
         bk_addr[b] = t_addr;
       end
     end
-    assign bk_wdata[b] = w_here ? cw_data : {NSUB{t_wdata}};
+    always_comb begin
+      if (q_here) begin
+        bk_sub[b] = q_sub;
+      end else if (n_here) begin
+        bk_sub[b] = n_sub;
+      end else if (w_here) begin
+        bk_sub[b] = w_sub;
+      end else begin
+        bk_sub[b] = NSUB'(1) << t_sub;
+      end
+    end
+    assign bk_wdata[b] = w_here ? w_row : {NSUB{t_wdata}};
 
     for (genvar s = 0; s < NSUB; s++) begin : g_sub
       logic sub_ce;
-      // A table write changes only its own 128-bit quarter.
-      assign sub_ce = bk_ce[b] && !(t_here && t_we && (32'(t_sub) != s));
+      assign sub_ce = bk_ce[b] && bk_sub[b][s];
 
       ita_ram_1p #(
           .W(BM_QUARTER_W),
-          .D(DB * WPC)
+          .D(DB)
       ) u_ram (
           .i_clk  (i_clk),
           .i_ce   (sub_ce),
@@ -487,10 +512,12 @@ module ita_bm
       .i_rd_req    (i_rd_req),
       .o_n_bank    (n_bank),
       .o_n_addr    (n_addr),
+      .o_n_sub     (n_sub),
       .i_n_go      (n_go),
       .o_q_vld     (q_vld),
       .o_q_bank    (q_bank),
       .o_q_addr    (q_addr),
+      .o_q_sub     (q_sub),
       .i_link_rdata(lk_rdata),
       .i_bank_rdata(bk_rdata),
       .o_free_push (rd_push),
@@ -558,7 +585,6 @@ module ita_bm
       .i_u_take       (u_take),
       .o_mc_frm       (o_mc_frm),
       .i_mc_frm_rdy   (i_mc_frm_rdy),
-      .i_rel_room     (rel_room),
       .i_wq_room      (wq_room),
       .o_wq_push      (adm_wq_push),
       .o_wq           (adm_wq),
@@ -701,22 +727,31 @@ module ita_bm
       .o_rel_push    (rq_push),
       .o_rel         (rq_in),
       .i_rel_count   (rq_count),
-      .o_rel_room    (rel_room),
       .o_live        (live),
       .o_hold_req    (ref_hold),
       .o_init_done   (ref_done)
   );
 
+  // Release queue: as many entries as cells (live multicast frames and queued releases each
+  // hold at least their head cell), so a release never finds it full; an entry stores the
+  // head cell and the cell count at the configuration's widths.
+  assign rq_in_packed = {rq_in.head[CPW-1:0], rq_in.ncells[NCW-1:0]};
+  always_comb begin
+    rq_head        = '0;
+    rq_head.head   = cell_ptr_t'(rq_head_packed[NCW+:CPW]);
+    rq_head.ncells = CELL_W'(rq_head_packed[NCW-1:0]);
+  end
+
   ita_ram_fifo #(
-      .W($bits(bm_walk_t)),
+      .W(RQEW),
       .D(RQD)
   ) u_rel_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (rq_push),
-      .i_push_data(rq_in),
+      .i_push_data(rq_in_packed),
       .o_head_vld (rq_vld),
-      .o_head     (rq_head),
+      .o_head     (rq_head_packed),
       .i_pop      (rq_pop),
       .o_count    (rq_count),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -897,6 +932,19 @@ module ita_bm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rq_push |-> (32'(rq_count) < RQD) || rq_pop)
   else $error("ita_bm: release queue overflow");
+  // A release-queue entry keeps the head cell and the cell count at the configuration's
+  // widths.
+  a_rel_entry_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rq_push |-> ((32'(rq_in.head) >> CPW) == 0) && ((32'(rq_in.ncells) >> NCW) == 0))
+  else $error("ita_bm: release of a frame that does not fit a release-queue entry");
+  // Every bank access takes at least one of the bank's RAMs; a cell write takes the first.
+  for (genvar b = 0; b < 2; b++) begin : g_bank_check
+    a_bank_sub :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bk_ce[b] |-> (bk_sub[b] != '0) && (!(w_go && (w_bank == 1'(b))) || bk_sub[b][0]))
+    else $error("ita_bm: access of bank %0d without a RAM of the bank", b);
+  end
   a_push_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_push & wk_push) == 2'b00)
   else $error("ita_bm: read free and walker push on one bank in one cycle");

@@ -16,8 +16,8 @@
 // Latency: the join is combinational on the FIFO heads; o_res_credit, the drop events and the
 // interrupt pulse are registered (one cycle after the join); the unicast request and the
 // multicast hand-over are combinational.
-// Handshakes: o_u.vld/i_u_take, o_mc_frm.vld/i_mc_frm_rdy; room in the walk queue and in the
-// release reserve as inputs.
+// Handshakes: o_u.vld/i_u_take, o_mc_frm.vld/i_mc_frm_rdy; room in the walk queue as an input
+// (a multicast frame needs no room in the release queue: it has an entry per buffer cell).
 module ita_bm_admit
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -42,7 +42,6 @@ module ita_bm_admit
     // Multicast frame to the replicator
     output mc_frame_t o_mc_frm,
     input  logic      i_mc_frm_rdy,
-    input  logic      i_rel_room,      // a live multicast frame more fits the release queue
     // Walk queue
     input  logic      i_wq_room,       // room for one more dropped frame (in-flight counted)
     output logic      o_wq_push,
@@ -122,7 +121,7 @@ module ita_bm_admit
       if (drop) begin
         go = drop_ok;
       end else if (is_mc) begin
-        go = i_mc_frm_rdy && i_rel_room;
+        go = i_mc_frm_rdy;
       end else begin
         go = i_u_take;
       end
@@ -163,7 +162,7 @@ module ita_bm_admit
   // Multicast hand-over: the frame as written and its descriptor.
   always_comb begin
     o_mc_frm        = '0;
-    o_mc_frm.vld    = join_rdy && !drop && is_mc && i_rel_room;
+    o_mc_frm.vld    = join_rdy && !drop && is_mc;
     o_mc_frm.head   = i_rec.head;
     o_mc_frm.ncells = i_rec.ncells;
     o_mc_frm.len    = i_rec.info.len;

@@ -7,13 +7,15 @@
 //   2. a table access that waited BM_TA_WAIT cycles, on its bank;
 //   3. the new read on its bank, unless a write held back last cycle needs exactly that
 //      bank: then the write goes and the read enters the one-entry queue;
-//   4. the write: a new cell goes to a bank with a free cell that no read uses, the bank
-//      with more free cells when both qualify; a further word of a cell goes to its bank;
+//   4. the write (always of a whole new cell): a bank with a free cell that no read uses,
+//      the bank with more free cells when both qualify;
 //   5. a table access in a bank left idle.
 // A write that does not go is held; it wins the next cycle over a new read (not over the
-// queued read). While a read of one bank comes every cycle the queue stays occupied and that
-// bank is never free: a claiming table access and a long-held write get it through the read
-// hold (ita_bm_hold), which empties the queue for one cycle.
+// queued read). A write is held only when every bank with a free cell is taken: both banks
+// by the queued and the new read (or a claiming table access), or the one bank that still has
+// a free cell by a read. While a read of that bank comes every cycle the queue stays occupied
+// and the bank is never free: a claiming table access and a long-held write get it through
+// the read hold (ita_bm_hold), which empties the queue for one cycle.
 // Latency: combinational; one flop (the write was held).
 module ita_bm_arb (
     input  logic       i_clk,
@@ -24,10 +26,8 @@ module ita_bm_arb (
     // New read request
     input  logic       i_n_vld,
     input  logic       i_n_bank,
-    // Cell write
+    // Cell write (a whole new cell: any bank with a free head)
     input  logic       i_w_req,
-    input  logic       i_w_new,        // new cell: any bank with a free head
-    input  logic       i_w_fix_bank,   // bank of the cell, when not new
     input  logic [1:0] i_fl_head_vld,  // free head available per bank
     input  logic       i_pref_bank,    // bank with more free cells
     // Table access to a cell
@@ -52,12 +52,8 @@ module ita_bm_arb (
   logic [1:0] cand_pri;
   logic [1:0] busy2;
 
-  // Banks the write may use.
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      w_ok[b] = i_w_req && (i_w_new ? i_fl_head_vld[b] : (i_w_fix_bank == 1'(b)));
-    end
-  end
+  // Banks the write may use: those with a free cell.
+  assign w_ok = i_w_req ? i_fl_head_vld : 2'b00;
 
   assign busy_q = i_q_vld ? (2'b01 << i_q_bank) : 2'b00;
   assign t_pri = i_t_req && i_t_urgent && !busy_q[i_t_bank];
@@ -109,6 +105,19 @@ module ita_bm_arb (
   a_w_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_go |-> w_ok[o_w_bank])
   else $error("ita_bm_arb: write granted on a bank it may not use");
+  // The bank rule: a write takes the bank of a new read only when it was held back in the
+  // previous cycle and no other bank with a free cell is left to it.
+  a_bank_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_w_go && i_n_vld && (o_w_bank == i_n_bank) |->
+      w_hold_r && !(w_ok[!o_w_bank] && !busy1[!o_w_bank]))
+  else $error("ita_bm_arb: write took the bank of a new read");
+  // A write is held back only when every bank with a free cell is taken by a read or a
+  // claiming table access.
+  a_w_held_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_w_req && !o_w_go |-> ((w_ok & ~busy1 & ~n_mask) == 2'b00))
+  else $error("ita_bm_arb: write held back with a bank free");
   // A new read is held back only behind the queued read or a prior client; the queue then
   // holds it for one cycle (its slot frees as the queued read goes this cycle).
   a_n_queued_once :

@@ -53,14 +53,19 @@ package ita_bm_pkg;
     return $clog2(c.NCELLS) - 1;
   endfunction
 
-  // RAM address bits within one bank: cell index, and the word of the cell where a cell is
-  // more than one core word.
+  // RAM address bits within one bank: a bank holds one cell per address in every
+  // configuration, so the address is the cell index.
   function automatic int unsigned baddr_w(cfg_t c);
-    return $clog2(c.NCELLS) - 1 + $clog2(words_per_cell(c));
+    return $clog2(c.NCELLS) - 1;
   endfunction
 
-  // 128-bit RAMs side by side in a bank (one per 128-bit quarter of the core word).
+  // 128-bit RAMs side by side in a bank, one per 128-bit quarter of the cell.
   function automatic int unsigned nsub(cfg_t c);
+    return (CELL_B * 8) / BM_QUARTER_W;
+  endfunction
+
+  // RAMs of a bank that hold one core word of a cell (Edge-switch 4, Lab-min 1).
+  function automatic int unsigned subs_per_word(cfg_t c);
     return c.CORE_W / BM_QUARTER_W;
   endfunction
 
@@ -75,9 +80,16 @@ package ita_bm_pkg;
     return $clog2(c.MAX_FRAME_B / CELL_B + 2);
   endfunction
 
-  // Entries of the release queue: one for every live multicast frame.
+  // Entries of the release queue: as many as the buffer has cells. Every live multicast frame
+  // and every queued release holds at least its head cell, so the queue can never overflow.
   function automatic int unsigned bm_rel_d(cfg_t c);
-    return (c.NCELLS / 4 < 1024) ? c.NCELLS / 4 : 1024;
+    return c.NCELLS;
+  endfunction
+
+  // Bits of a release-queue entry as stored (head cell pointer and cell count of the
+  // configuration).
+  function automatic int unsigned bm_rel_w(cfg_t c);
+    return cptr_w(c) + fcell_w(c);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

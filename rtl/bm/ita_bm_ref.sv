@@ -13,8 +13,8 @@
 // takes a cycle without one and, after BM_W_WAIT cycles of waiting, asks for the read hold
 // (the cycle after a hold carries no cell read). An update of the head updated in the
 // previous cycle takes the entry from the write of that cycle (the RAM returns the old word).
-// A release cannot wait: a frame is handed to the replicator only while the live multicast
-// frames and the release-queue entries leave room for it (o_rel_room).
+// A release cannot wait: the release queue has an entry per buffer cell, and each live frame
+// and each queued release holds a head cell of its own, so the queue never overflows.
 // Latency: update read in cycle t, written in t+1, release pushed in t+2. Init sweep: every
 // entry cleared, cells_per_bank cycles.
 // Handshakes: i_fin_push into the final FIFO (never full: the enqueue stage checks o_fin_count).
@@ -42,7 +42,6 @@ module ita_bm_ref
     output logic                                   o_rel_push,
     output bm_walk_t                               o_rel,
     input  logic         [$clog2(bm_rel_d(CFG)):0] i_rel_count,
-    output logic                                   o_rel_room,
     output logic         [                   15:0] o_live,
     // Read hold request: a final waited its claim time
     output logic                                   o_hold_req,
@@ -237,7 +236,7 @@ module ita_bm_ref
   assign o_rel      = rel_ent_r;
 
   // ---------------------------------------------------------------------------------------
-  // Live multicast frames and the release reserve
+  // Live multicast frames: at most one per cell, like the queued releases
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,8 +246,7 @@ module ita_bm_ref
     end
   end
 
-  assign o_rel_room = (32'(live_r) + 32'(i_rel_count)) < RD;
-  assign o_live     = 16'(live_r);
+  assign o_live = 16'(live_r);
 
   // ---------------------------------------------------------------------------------------
   // A final that waits behind dereferences claims a cycle through the read hold
@@ -291,9 +289,16 @@ module ita_bm_ref
   a_rel_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_r |-> (live_r != '0))
   else $error("ita_bm_ref: release with no live multicast frame");
-  a_rel_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_rel_count) <= RD)
-  else $error("ita_bm_ref: release queue over its reserve");
+  // Each live frame and each queued release holds a head cell of its own.
+  a_rel_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (32'(live_r) + 32'(i_rel_count)) <= RD)
+  else
+    $error(
+        "ita_bm_ref: %0d live multicast frames and %0d queued releases, more than %0d cells",
+        live_r,
+        i_rel_count,
+        RD
+    );
   a_fin_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fin_wait_r) < BM_CLAIM_MAX)
   else $error("ita_bm_ref: final waited %0d cycles", fin_wait_r);

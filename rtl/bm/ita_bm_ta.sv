@@ -4,7 +4,8 @@
 // Function: captures a request for one of these tables (a new one replaces a pending one),
 // serves it in an idle slot and answers with one response pulse carrying its tag.
 //   TBL_BM_CELL   index {cell, quarter}: read or write 128 bits of a cell through the bank
-//                 arbiter (a bank no cell read or write uses this cycle).
+//                 arbiter (a bank no cell read or write uses this cycle); the quarter is the
+//                 128-bit RAM of the bank, the cell its address.
 //   TBL_BM_LINK   index cell: read in a cycle without a cell read request, write in a cycle
 //                 without a link write of the cell writer.
 //   TBL_BM_STATUS index 0: read only.
@@ -23,50 +24,47 @@ module ita_bm_ta
 #(
     parameter cfg_t CFG = CFG_EDGE
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // Table-access bus
-    input  ta_req_t                                 i_ta_req,
-    output ta_rsp_t                                 o_ta_rsp,
+    input ta_req_t i_ta_req,
+    output ta_rsp_t o_ta_rsp,
     // Cell access through the bank arbiter
-    output logic                                    o_t_req,
-    output logic                                    o_t_bank,
-    output logic                                    o_t_urgent,
-    output logic                                    o_t_we,
-    output logic          [       baddr_w(CFG)-1:0] o_t_addr,
-    output logic          [$clog2(nsub(CFG)+1)-1:0] o_t_sub,
-    output logic          [       BM_QUARTER_W-1:0] o_t_wdata,
-    input  logic                                    i_t_go,
-    input  logic          [         CFG.CORE_W-1:0] i_bank_rdata[2],
+    output logic o_t_req,
+    output logic o_t_bank,
+    output logic o_t_urgent,
+    output logic o_t_we,
+    output logic [baddr_w(CFG)-1:0] o_t_addr,
+    output logic [$clog2(nsub(CFG))-1:0] o_t_sub,
+    output logic [BM_QUARTER_W-1:0] o_t_wdata,
+    input logic i_t_go,
+    input logic [nsub(CFG)*BM_QUARTER_W-1:0] i_bank_rdata[2],
     // Link RAM
-    input  logic                                    i_l_rd_free,      // no cell read this cycle
-    output logic                                    o_l_re,
-    output logic          [        cptr_w(CFG)-1:0] o_l_raddr,
-    input  logic          [        cptr_w(CFG)-1:0] i_link_rdata,
-    input  logic                                    i_l_wr_free,      // no link write of the writer
-    output logic                                    o_l_we,
-    output logic          [        cptr_w(CFG)-1:0] o_l_waddr,
-    output logic          [        cptr_w(CFG)-1:0] o_l_wdata,
-    output logic                                    o_stall,          // claim the link write port
+    input logic i_l_rd_free,  // no cell read this cycle
+    output logic o_l_re,
+    output logic [cptr_w(CFG)-1:0] o_l_raddr,
+    input logic [cptr_w(CFG)-1:0] i_link_rdata,
+    input logic i_l_wr_free,  // no link write of the writer
+    output logic o_l_we,
+    output logic [cptr_w(CFG)-1:0] o_l_waddr,
+    output logic [cptr_w(CFG)-1:0] o_l_wdata,
+    output logic o_stall,  // claim the link write port
     // Read hold requests: a claiming access that a cell read keeps from its slot
-    output logic                                    o_hold_cell,
-    output logic                                    o_hold_link,
-    output logic                                    o_link_claim,     // claiming link read
+    output logic o_hold_cell,
+    output logic o_hold_link,
+    output logic o_link_claim,  // claiming link read
     // Status
-    input  bm_ta_status_t                           i_status
+    input bm_ta_status_t i_status
 );
 
   localparam int unsigned CPW = cptr_w(CFG);
   localparam int unsigned BIW = bidx_w(CFG);
   localparam int unsigned NSUB = nsub(CFG);
-  localparam int unsigned SW = $clog2(NSUB + 1);
+  localparam int unsigned SW = $clog2(NSUB);
   localparam int unsigned WCW = $clog2(BM_TA_WAIT + 1);
 
-  if (!cfg_check(
-          CFG
-      ) || (NSUB * BM_QUARTER_W != CFG.CORE_W) || (NSUB > 4) || (words_per_cell(
-          CFG
-      ) * NSUB != 4)) begin : g_cfg_error
+  // The index has two quarter bits: four 128-bit RAMs per bank.
+  if (!cfg_check(CFG) || (NSUB != 4) || (NSUB * BM_QUARTER_W != CELL_B * 8)) begin : g_cfg_error
     $error("ita_bm_ta: configuration not supported");
   end
 
@@ -126,36 +124,30 @@ module ita_bm_ta
     end
   end
 
-  assign urgent     = (32'(wait_r) >= BM_TA_WAIT);
+  assign urgent       = (32'(wait_r) >= BM_TA_WAIT);
 
   // Cell access
-  assign o_t_req    = pend_r && is_cell && !bad;
-  assign o_t_bank   = cur_cell[CPW-1];
-  assign o_t_urgent = urgent;
-  assign o_t_we     = req_r.wr;
-  assign o_t_wdata  = req_r.wdata[BM_QUARTER_W-1:0];
-  if (NSUB > 1) begin : g_sub_quarter
-    // One cell per word: the quarter selects the RAM of the bank.
-    assign o_t_addr = cur_cell[BIW-1:0];
-    assign o_t_sub  = SW'(quarter);
-  end else begin : g_sub_word
-    // One 128-bit RAM per bank: the quarter is the word of the cell.
-    assign o_t_addr = {cur_cell[BIW-1:0], quarter[$clog2(words_per_cell(CFG))-1:0]};
-    assign o_t_sub  = '0;
-  end
+  assign o_t_req      = pend_r && is_cell && !bad;
+  assign o_t_bank     = cur_cell[CPW-1];
+  assign o_t_urgent   = urgent;
+  assign o_t_we       = req_r.wr;
+  assign o_t_wdata    = req_r.wdata[BM_QUARTER_W-1:0];
+  // One cell per address: the quarter selects the RAM of the bank.
+  assign o_t_addr     = cur_cell[BIW-1:0];
+  assign o_t_sub      = SW'(quarter);
 
   // Link access
-  assign o_l_re    = pend_r && is_link && !bad && !req_r.wr && i_l_rd_free;
-  assign o_l_raddr = link_idx;
-  assign o_l_we    = pend_r && is_link && !bad && req_r.wr && (i_l_wr_free || urgent);
-  assign o_l_waddr = link_idx;
-  assign o_l_wdata = req_r.wdata[CPW-1:0];
-  assign o_stall   = pend_r && is_link && !bad && req_r.wr && urgent;
+  assign o_l_re       = pend_r && is_link && !bad && !req_r.wr && i_l_rd_free;
+  assign o_l_raddr    = link_idx;
+  assign o_l_we       = pend_r && is_link && !bad && req_r.wr && (i_l_wr_free || urgent);
+  assign o_l_waddr    = link_idx;
+  assign o_l_wdata    = req_r.wdata[CPW-1:0];
+  assign o_stall      = pend_r && is_link && !bad && req_r.wr && urgent;
 
   // A claiming cell access is refused only by the queued read on its bank (the arbiter puts
   // it before everything else), a claiming link read only by a cell read request.
-  assign o_hold_cell = o_t_req && urgent && !i_t_go;
-  assign o_hold_link = pend_r && is_link && !bad && !req_r.wr && urgent && !i_l_rd_free;
+  assign o_hold_cell  = o_t_req && urgent && !i_t_go;
+  assign o_hold_link  = pend_r && is_link && !bad && !req_r.wr && urgent && !i_l_rd_free;
   assign o_link_claim = pend_r && is_link && !bad && !req_r.wr && urgent;
 
   always_comb begin
@@ -223,7 +215,7 @@ module ita_bm_ta
     end
   end
 
-  // The 128-bit quarter of the bank word read in the previous cycle.
+  // The 128-bit quarter of the bank row read in the previous cycle.
   always_comb begin
     cell_q = i_bank_rdata[a1_bank_r][BM_QUARTER_W-1:0];
     for (int s = 1; s < NSUB; s++) begin

@@ -387,11 +387,11 @@ class ita_bmqm_env;
     $write("SUMMARY cell reads %0d, descriptor credit waits %0d, ", disp.n_reads,
            res.n_credit_wait);
     $display("table accesses %0d (status polls %0d)", ta.n_done, ta.n_polls);
-    $write("SUMMARY bank probe: %0d cell word writes, %0d beside a read, %0d held, ",
-           vif.pr_writes, vif.pr_wr_beside_rd, vif.pr_held);
+    $write("SUMMARY bank probe: %0d cell writes, %0d beside a read, %0d held, ", vif.pr_writes,
+           vif.pr_wr_beside_rd, vif.pr_held);
     $write("%0d held writes won a read's bank, %0d reads queued, ", vif.pr_held_win, vif.pr_queued);
-    $display("%0d count-rule checks, %0d further words, %0d table accesses that took a bank",
-             vif.pr_pref, vif.pr_words, vif.pr_ta_claims);
+    $display("%0d count-rule checks, %0d short last cells, %0d table accesses that took a bank",
+             vif.pr_pref, vif.pr_short, vif.pr_ta_claims);
     $display("SUMMARY repeated reads of one cell (bank hammer): %0d", disp.n_hammer);
     $display("SUMMARY read holds %0d (least gap %0d cycles), %0d cycles after one held a read back",
              disp.n_hold, disp.hold_gap_min, disp.n_hold_skip);

@@ -46,6 +46,7 @@ class ita_bmqm_sb;
   int live[int];  // cell -> frame id: cells of enqueued frames not freed
   int cells_ub = 0;
   walk_t walk[$];  // dropped frames' cells not yet known to be back
+  longint adm_clear[$];  // requests of the TBL_BM_ADM reads with no final waiting
   int exp_pd_free;
   bit prev_deq_nb = 0;
   enq_req_t prev_enq;
@@ -162,6 +163,7 @@ class ita_bmqm_sb;
     dq.delete();
     live.delete();
     walk.delete();
+    adm_clear.delete();
     cells_ub    = 0;
     exp_pd_free = npds;
     prev_deq_nb = 0;
@@ -215,21 +217,46 @@ class ita_bmqm_sb;
     return walk.size() > 0;
   endfunction
 
+  // A released multicast frame waits in the flow control for a TBL_BM_ADM read first.
+  function bit wants_adm_poll();
+    foreach (walk[i]) if (walk[i].rel) return 1;
+    return 0;
+  endfunction
+
+  // A TBL_BM_ADM read for the flow control (issued right before a TBL_BM_STATUS read): with
+  // no final waiting, every frame that the model released before the read has its release in
+  // the release queue or behind it a few cycles later (chapter "Buffer manager", Multicast
+  // references: the final of a frame may take its update slot, and so its release, after the
+  // frame's last dereference and the model's release; the push follows 2 cycles after).
+  function void adm_polled(ita_bmqm_ta_item it);
+    if (it.err) error("TBL_BM_ADM read answered with err");
+    if (it.rdata[95:80] == 0) adm_clear.push_back(it.t_req);
+  endfunction
+
   // A TBL_BM_STATUS read for the flow control.
   function void status_polled(ita_bmqm_ta_item it);
     ita_bm_pkg::bm_ta_status_t s;
-    s = ita_bm_pkg::bm_ta_status_t'(it.rdata);
+    longint                    lim;
+    s   = ita_bm_pkg::bm_ta_status_t'(it.rdata);
+    // The latest TBL_BM_ADM read without a final waiting, at least 8 cycles before this read
+    // (its response and the release push are in the queue counts by then).
+    lim = -1;
+    foreach (adm_clear[i]) if (adm_clear[i] + 8 <= it.t_req) lim = adm_clear[i];
+    while (adm_clear.size() > 1 && adm_clear[1] <= lim) void'(adm_clear.pop_front());
     if (it.err) error("TBL_BM_STATUS read answered with err");
     if ((s.free_bank0 > ncells_cfg / 2) || (s.free_bank1 > ncells_cfg / 2) || !s.init_done) begin
       error($sformatf("TBL_BM_STATUS free %0d/%0d init %0d", s.free_bank0, s.free_bank1, s.init_done
             ));
     end
     // Nothing waits for the walker: the cells of every frame dropped before the access are
-    // back in the free lists.
+    // back in the free lists, and those of every multicast frame that the model released
+    // before that TBL_BM_ADM read.
     if (s.walk_pending == 0) begin
-      while (walk.size() > 0 && walk[0].t <= it.t_req) begin
-        cells_ub -= walk[0].n;
-        void'(walk.pop_front());
+      for (int i = walk.size() - 1; i >= 0; i--) begin
+        if ((walk[i].t <= it.t_req) && (!walk[i].rel || (walk[i].t <= lim))) begin
+          cells_ub -= walk[i].n;
+          walk.delete(i);
+        end
       end
     end
   endfunction
@@ -519,10 +546,10 @@ class ita_bmqm_sb;
     // Descriptor to enqueue, where the frame was written well before its descriptor, every
     // earlier frame joined before it and the replicator sent nothing to the enqueue stage.
     // The join also waits for room in the walk queue (chapter "Buffer manager", Join): only
-    // frames after which no earlier dropped frame may still be in the walk queue (every
-    // earlier one confirmed back through TBL_BM_STATUS) are counted.
+    // frames joined while fewer earlier dropped frames than the walk queue holds may still
+    // have been in it (the others confirmed back through TBL_BM_STATUS) are counted.
     if ((f.t_desc >= f.t_last + 64) && (f.prev_join < f.t_desc) &&
-        (last_mc_act < f.t_desc - 2) && walk_clear_before(
+        (last_mc_act < f.t_desc - 2) && walk_room_at(
             f.t_join
         )) begin
       d2e_n++;
@@ -545,10 +572,13 @@ class ita_bmqm_sb;
     end
   endfunction
 
-  // No dropped frame from before cycle t whose cells may still wait for the walker.
-  function bit walk_clear_before(longint t);
-    foreach (walk[i]) if (!walk[i].rel && (walk[i].t <= t)) return 0;
-    return 1;
+  // Fewer dropped frames from before cycle t whose cells may still wait for the walker than
+  // the walk queue holds: the walk queue had room at t.
+  function bit walk_room_at(longint t);
+    int unsigned n;
+    n = 0;
+    foreach (walk[i]) if (!walk[i].rel && (walk[i].t <= t)) n++;
+    return n < SPEC_WALK_D;
   endfunction
 
   // ----------------------------------------------------------------------------------------

@@ -3,7 +3,8 @@
 // owning unit with that tag. Checks on every cycle: a unit's response bus is all zero
 // between responses, only the owner answers, never two answers, an access to another unit's
 // table gets none. When it has nothing else to do and the scoreboard asks for it, it reads
-// TBL_BM_STATUS for the scoreboard (to learn that dropped frames' cells are back).
+// TBL_BM_STATUS for the scoreboard (to learn that dropped frames' cells are back), after a
+// TBL_BM_ADM read where released multicast frames wait (no final of a frame waiting).
 class ita_bmqm_ta;
   virtual ita_tb_bmqm_if vif;
   ita_bmqm_sb sb;
@@ -69,7 +70,8 @@ class ita_bmqm_ta;
     cur.done  = 1;
     if (vif.cyc - cur.t_req > lat_max) lat_max = vif.cyc - cur.t_req;
     n_done++;
-    if (cur.poll) sb.status_polled(cur);
+    if (cur.poll && (cur.table_id == TBL_BM_ADM)) sb.adm_polled(cur);
+    else if (cur.poll) sb.status_polled(cur);
     cur = null;
   endfunction
 
@@ -104,6 +106,11 @@ class ita_bmqm_ta;
     if (vif.rst_n && (cur == null)) begin
       if ((q.size() == 0) && sb.wants_poll() && (vif.cyc - last_poll > poll_gap)) begin
         ita_bmqm_ta_item p;
+        if (sb.wants_adm_poll()) begin
+          p      = new(TBL_BM_ADM, 0);
+          p.poll = 1;
+          q.push_back(p);
+        end
         p      = new(TBL_BM_STATUS, 0);
         p.poll = 1;
         q.push_back(p);

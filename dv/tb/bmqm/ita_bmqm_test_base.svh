@@ -473,6 +473,57 @@ virtual class ita_bmqm_test_base;
     end
   endtask
 
+  // Every quarter of every cell of an enqueued frame that holds its bytes, through
+  // TBL_BM_CELL, following its chain through TBL_BM_LINK (chapter "Buffer manager", Tables:
+  // quarter q of a cell is its bytes 16q to 16q+15); the bytes against the frame as sent.
+  // Returns the quarters read.
+  task automatic check_frame_cells(ita_bmqm_frame f, cell_ptr_t head, output int unsigned nqt);
+    ita_bmqm_ta_item it;
+    cell_ptr_t       c;
+    int unsigned     off;
+    nqt = 0;
+    c   = head;
+    for (int unsigned k = 0; k < f.ncells(); k++) begin
+      if (32'(c) >= env.ncells) begin
+        error($sformatf("%s: cell pointer %0d out of range", f.str(), c));
+        return;
+      end
+      for (int unsigned qt = 0; qt < 4; qt++) begin
+        off = CELL_B * k + 16 * qt;
+        if (off >= f.len) break;
+        it = new(TBL_BM_CELL, {c, 2'(qt)});
+        env.ta_access(it);
+        n_ta_cell++;
+        nqt++;
+        if (it.err) error("TBL_BM_CELL read answered err");
+        for (int unsigned i = 0; i < 16 && off + i < f.len; i++) begin
+          if (it.rdata[8*i+:8] != f.data[off+i]) begin
+            error($sformatf(
+                  "TBL_BM_CELL {%0d, %0d} of %s (cell %0d): byte %0d = %02h, frame byte %0d = %02h",
+                  c,
+                  qt,
+                  f.str(),
+                  k,
+                  i,
+                  it.rdata[8*i+:8],
+                  off + i,
+                  f.data[off+i]
+                  ));
+            break;
+          end
+        end
+      end
+      if (k + 1 < f.ncells()) begin
+        it = new(TBL_BM_LINK, c);
+        env.ta_access(it);
+        n_ta_link++;
+        if (it.err || (it.rdata >> CELL_W) != 0) error("TBL_BM_LINK answered err or high bits");
+        f.exp_next[k] = cell_ptr_t'(it.rdata);
+        c = cell_ptr_t'(it.rdata);
+      end
+    end
+  endtask
+
   task check_quarter(ita_bmqm_frame f, cell_ptr_t c, int unsigned k);
     ita_bmqm_ta_item it;
     int unsigned     qt;

@@ -4,11 +4,10 @@
 // enqueued frame in every cycle except the cycle after each hold (no free, no dereference), so
 // that its bank and the link RAM's read port are taken in every other cycle. Frames of the
 // random mix (Lab-min: 60 to 384 bytes; Edge-switch: 1,519 bytes to the largest frame),
-// multicast kinds and drop descriptors among them, are written meanwhile (on Lab-min the
-// further words of a cell are bound to its bank; on both, a new cell goes to the read bank
-// once the other has none: Edge-switch fills five eighths of the buffer for that). Asserted
-// by the bench: the longest run of cycles one cell write was held back (bank probe) is at
-// most BM_CLAIM_MAX = 96; every frame placed
+// multicast kinds and drop descriptors among them, are written meanwhile until five eighths of
+// the buffer are taken (a new cell goes to the read bank once the other has none, so writes
+// wait for the read bank). Asserted by the bench: the longest run of cycles one cell write
+// was held back (bank probe) is at most BM_CLAIM_MAX = 96; every frame placed
 // gets its outcome while the reads go on (the join does not stall); the cells of the frames
 // dropped meanwhile are back (TBL_BM_STATUS, nothing waiting for the walker) within
 // 96 cycles per walker step (two steps per cell: link read and push) after the last drop.
@@ -36,7 +35,7 @@ class ita_bmqm_test_bound extends ita_bmqm_test_base;
     longint                    t0;
     int unsigned               placed;
     int                        fill;
-    fill = (env.ncells <= 256) ? int'(env.ncells) / 2 : int'(env.ncells) / 2 + int'(env.ncells) / 8;
+    fill = int'(env.ncells) / 2 + int'(env.ncells) / 8;
     env.sched.stop = 1;
     env.disp.stall = 1;
     q = $urandom_range(0, env.tq - 1);
@@ -50,10 +49,9 @@ class ita_bmqm_test_bound extends ita_bmqm_test_base;
     env.disp.set_hammer(h, 100);
     nd0 = env.sb.walk.size();
     placed = 0;
-    // Frames until about half of the buffer is taken (Lab-min), or until the bank that is not
-    // read has run out and new cells must go to the read bank (Edge-switch: five eighths of
-    // the buffer, long frames); nothing is read meanwhile.
-    while ((env.sb.cells_ub + 64 < fill) && (placed < n_frames)) begin
+    // Frames until the bank that is not read has run out and new cells must go to the read
+    // bank (five eighths of the buffer); nothing is read meanwhile.
+    while ((env.sb.cells_ub + ((env.ncells <= 256) ? 8 : 64) < fill) && (placed < n_frames)) begin
       f = new_frame(
           (env.ncells <= 256) ? $urandom_range(
               60, 6 * CELL_B

@@ -6,8 +6,8 @@
 // Function: the environment (ita_bmqm_env) plays the parser, resolver, scheduler,
 // dispatcher, editor events and table-access master around the three units; the probe
 // ita_tb_bmqm_probe checks the bank rule on BM's bank RAM ports. Plusargs:
-//   +test=smoke|random|sameq|exhaust|errors|reset|bank|claim|mcast|adm|bound  +seed=N
-//   +frames=N  +max_cycles=N  +mc_pct=N (percent of multicast kinds)
+//   +test=smoke|random|sameq|exhaust|errors|reset|bank|claim|mcast|adm|bound|rate|reserve
+//   +seed=N  +frames=N  +max_cycles=N  +mc_pct=N (percent of multicast kinds)
 // A run ends with "TEST PASSED", or "TEST FAILED" and a non-zero exit; the cycle watchdog
 // and the progress watchdog fail a run that does not end.
 module ita_tb_bmqm;
@@ -117,7 +117,8 @@ module ita_tb_bmqm;
       .o_init_done (vif.qm_init_done)
   );
 
-  // Bank rule, on BM's bank RAM ports (and the writer's request and the free counts).
+  // Bank rule and bank organization, on BM's bank RAM ports (and the writer's request and the
+  // free counts).
   ita_tb_bmqm_probe #(
       .CFG    (CFG),
       .TA_WAIT(SPEC_TA_WAIT)
@@ -127,9 +128,9 @@ module ita_tb_bmqm;
       .i_bk_ce       (u_bm.bk_ce),
       .i_bk_we       (u_bm.bk_we),
       .i_bk_addr     (u_bm.bk_addr),
+      .i_bk_sub      (u_bm.bk_sub),
       .i_rd_req      (vif.rd_req),
       .i_w_req       (u_bm.w_req),
-      .i_w_new       (u_bm.w_new),
       .i_t_go        (u_bm.t_go),
       .i_t_bank      (u_bm.t_bank),
       .i_fl_count    (u_bm.fl_count),
@@ -141,7 +142,7 @@ module ita_tb_bmqm;
       .o_held_win    (vif.pr_held_win),
       .o_queued      (vif.pr_queued),
       .o_pref        (vif.pr_pref),
-      .o_words       (vif.pr_words),
+      .o_short       (vif.pr_short),
       .o_writes      (vif.pr_writes),
       .o_ta_claims   (vif.pr_ta_claims)
   );
@@ -222,6 +223,16 @@ module ita_tb_bmqm;
       end
       "bound": begin
         ita_bmqm_test_bound c;
+        c = new(env, frames);
+        t = c;
+      end
+      "rate": begin
+        ita_bmqm_test_rate c;
+        c = new(env, frames);
+        t = c;
+      end
+      "reserve": begin
+        ita_bmqm_test_reserve c;
         c = new(env, frames);
         t = c;
       end

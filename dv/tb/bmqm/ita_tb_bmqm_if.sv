@@ -71,7 +71,7 @@ interface ita_tb_bmqm_if (
   int unsigned                     pr_held_win;  // held write took a new read's bank
   int unsigned                     pr_queued;  // new reads queued for one cycle
   int unsigned                     pr_pref;  // writes without reads checked on the count rule
-  int unsigned                     pr_words;  // further words of a cell (Lab-min)
-  int unsigned                     pr_writes;  // cell word writes
+  int unsigned                     pr_short;  // cells written with fewer words than a cell
+  int unsigned                     pr_writes;  // cell writes
   int unsigned                     pr_ta_claims;  // table accesses that took a bank (checked)
 endinterface : ita_tb_bmqm_if

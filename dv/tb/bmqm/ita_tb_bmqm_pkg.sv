@@ -27,7 +27,8 @@ package ita_tb_bmqm_pkg;
   // 32 cycles from one read hold to the next ("Buffer manager", Read hold, Spacing), the
   // wait bound of a held write, a walker step and a final, 96 cycles ("Buffer manager", Wait
   // bounds), reset release to the replicator's o_init_done REP_ENTRIES + 1 ("Multicast
-  // replicator", Pipeline and latency).
+  // replicator", Pipeline and latency), a walk queue of 16 dropped frames ("Buffer manager",
+  // Function, Freeing).
   localparam int unsigned SPEC_RD_LAT = 3;
   localparam int unsigned SPEC_DEQ_LAT = 2;
   localparam int unsigned SPEC_TA_WAIT = 16;
@@ -38,6 +39,7 @@ package ita_tb_bmqm_pkg;
   localparam int unsigned SPEC_MC_RES_LAT = 3;
   localparam int unsigned SPEC_HOLD_GAP = 32;
   localparam int unsigned SPEC_CLAIM_MAX = 96;
+  localparam int unsigned SPEC_WALK_D = 16;
 
   typedef class ita_bmqm_sb;
   typedef class ita_bmqm_res;
@@ -68,4 +70,6 @@ package ita_tb_bmqm_pkg;
   `include "ita_bmqm_test_mcast.svh"
   `include "ita_bmqm_test_adm.svh"
   `include "ita_bmqm_test_bound.svh"
+  `include "ita_bmqm_test_rate.svh"
+  `include "ita_bmqm_test_reserve.svh"
 endpackage : ita_tb_bmqm_pkg

@@ -8,7 +8,7 @@ bmqm_FILES := -F rtl/pkg/pkg.f -F rtl/common/common.f -F rtl/bm/bm.f -F rtl/qm/q
               -F rtl/mcr/mcr.f -F dv/tb/bmqm/files.f
 bmqm_CFGS := edge lab
 bmqm_RUNS := smoke random sameq exhaust errors reset bank claim mcast adm bound \
-  errors_mc exhaust_mc reset_mc
+  errors_mc exhaust_mc reset_mc rate reserve
 bmqm_ARGS_smoke := +test=smoke +seed=1 +frames=300 +check_mcr_init
 bmqm_ARGS_random := +test=random +seed=7
 bmqm_ARGS_random_lab := +frames=2000
@@ -34,6 +34,12 @@ bmqm_ARGS_bound := +test=bound +seed=41 +frames=300 +mc_pct=30
 bmqm_ARGS_errors_mc := +test=errors +seed=43 +frames=600 +mc_pct=40
 bmqm_ARGS_exhaust_mc := +test=exhaust +seed=47 +frames=600 +mc_pct=40
 bmqm_ARGS_reset_mc := +test=reset +seed=53 +frames=400 +mc_pct=40
+# The write rate under reads of one bank in 55 % and 70 % of the cycles: one core word per
+# cycle taken at the input (run rate); half the buffer's cells held by live multicast frames,
+# with unicast frames behind them, the join never waiting (run reserve). Test plan,
+# buffer-manager chapter.
+bmqm_ARGS_rate := +test=rate +seed=61 +frames=0
+bmqm_ARGS_reserve := +test=reserve +seed=67 +frames=200
 bmqm_VFLAGS := -Wno-fatal
 
 # The same bench on Lab-min with a pool of 16 packet descriptors (fewer than the 256 cells),
