@@ -82,9 +82,11 @@ flow settings in ``syn/``), the RAM map (``syn/ram/ita_ram_map_pkg.sv``) builds 
 the ASAP7 platform's macros instead of flops:
 
 * an array above 4,096 bits always: ``ita_ram_1p`` in the one-port macros
-  ``fakeram7_256x256`` (or ``64x256`` for 64 words or fewer) above 64 bits of width,
-  ``fakeram7_2048x39`` for 2,048 words or more, else ``fakeram7_256x32`` or
-  ``fakeram7_128x64``; ``ita_ram_1r1w`` and ``ita_ram_2c`` in the register-file macros;
+  ``fakeram7_256x256``, ``64x256``, ``2048x39``, ``256x32`` or ``128x64``, the shape whose
+  tiles take the least area with the placement halo of 2 um a side (for example the buffer
+  manager's 128-bit bank RAMs: 2,048 x 39 tiles for the Edge-switch's 8,192 cells,
+  128 x 64 tiles for Lab-min's 128); ``ita_ram_1r1w`` and ``ita_ram_2c`` in the
+  register-file macros;
 * an array of 4,096 bits or fewer and at least 16 words, of any of the three wrappers, in the
   register-file macros when their area, with the placement halo of 2 um a side, is at most
   two thirds of that of the flop array (0.45 um2 a bit: flip-flop, write-enable multiplexer

@@ -2,7 +2,8 @@
 // macros. Used by ita_ram_1p under ITA_ASAP7 for arrays above 4,096 bits (synthesis only).
 //
 // Function: the array is cut into NW x ND tiles of one macro shape (MW bits x MD words),
-// chosen by ram_shape(); the upper address bits select a depth tile, whose chip enable alone
+// chosen by ita_ram_map_pkg::m1p_shape() (least tile area, halo included); the upper
+// address bits select a depth tile, whose chip enable alone
 // is raised; the read data of the tile read last is selected by a registered tile index.
 // Latency: as ita_ram_1p, one cycle; o_rdata holds until the next read.
 // Handshakes: none.
@@ -19,12 +20,11 @@ module ita_ram_1p_asap7 #(
     output logic [ W-1:0] o_rdata
 );
 
-  // Macro shapes: 0 = 256x256, 1 = 64x256, 2 = 2048x39, 3 = 256x32, 4 = 128x64.
-  localparam int unsigned SHAPE = (W > 64) ? ((D <= 64) ? 1 : 0) :
-                                  (D >= 2048) ? 2 : (W <= 32) ? 3 : 4;
-  localparam int unsigned MW = (SHAPE <= 1) ? 256 : (SHAPE == 2) ? 39 : (SHAPE == 3) ? 32 : 64;
-  localparam int unsigned MD = (SHAPE == 0) ? 256 : (SHAPE == 1) ? 64 : (SHAPE == 2) ? 2048 :
-                               (SHAPE == 3) ? 256 : 128;
+  // Macro shapes: 0 = 256x256, 1 = 64x256, 2 = 2048x39, 3 = 256x32, 4 = 128x64; the one whose
+  // tiles take the least area with their placement halo (ita_ram_map_pkg::m1p_shape).
+  localparam int unsigned SHAPE = ita_ram_map_pkg::m1p_shape(W, D);
+  localparam int unsigned MW = ita_ram_map_pkg::m1p_w(SHAPE);
+  localparam int unsigned MD = ita_ram_map_pkg::m1p_d(SHAPE);
   localparam int unsigned MAW = $clog2(MD);
   localparam int unsigned NW = (W + MW - 1) / MW;
   localparam int unsigned ND = (D + MD - 1) / MD;

@@ -97,4 +97,43 @@ package ita_ram_map_pkg;
     return (100 * w * d * FLOP_BIT_AREA) >= (RF_GAIN_PCT * rf_packed_area(w, d));
   endfunction
 
+  // One-port macros of ita_ram_1p_asap7: 0 = fakeram7_256x256, 1 = fakeram7_64x256,
+  // 2 = fakeram7_2048x39, 3 = fakeram7_256x32, 4 = fakeram7_128x64 (sizes from the platform's
+  // LEF files, in units of 0.01 um, with the placement halo on every side). An array takes
+  // the shape whose tiles, halo included, take the least area.
+  localparam int unsigned M1P_SHAPES = 5;
+
+  function automatic int unsigned m1p_w(int unsigned s);
+    return (s <= 1) ? 256 : (s == 2) ? 39 : (s == 3) ? 32 : 64;
+  endfunction
+
+  function automatic int unsigned m1p_d(int unsigned s);
+    return (s == 0) ? 256 : (s == 1) ? 64 : (s == 2) ? 2048 : (s == 3) ? 256 : 128;
+  endfunction
+
+  function automatic longint unsigned m1p_tile_area(int unsigned s);
+    longint unsigned x;
+    longint unsigned y;
+    x = ((s <= 1) ? 3325 : (s == 2) ? 2033 : (s == 3) ? 836 : 1672) + 2 * 100 * HALO_UM;
+    y = ((s == 0) ? 8400 : (s == 1) ? 4680 : (s == 2) ? 16660 : (s == 3) ? 4200 : 2160) +
+        2 * 100 * HALO_UM;
+    return x * y;
+  endfunction
+
+  function automatic longint unsigned m1p_area(int unsigned w, int unsigned d, int unsigned s);
+    return longint'((w + m1p_w(s) - 1) / m1p_w(s)) * longint'((d + m1p_d(s) - 1) / m1p_d(s)) *
+        m1p_tile_area(s);
+  endfunction
+
+  function automatic int unsigned m1p_shape(int unsigned w, int unsigned d);
+    int unsigned best;
+    best = 0;
+    for (int unsigned s = 1; s < M1P_SHAPES; s++) begin
+      if (m1p_area(w, d, s) < m1p_area(w, d, best)) begin
+        best = s;
+      end
+    end
+    return best;
+  endfunction
+
 endpackage : ita_ram_map_pkg
