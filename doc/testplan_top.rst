@@ -280,6 +280,54 @@ Tests
        condition matched some frame, a one-shot round stopped, a wrap round overwrote; freeze:
        the snapshot equals the model's counts at the trigger frame (sent alone on the idle
        switch) while the live counters go on (strict)
+   * - ``obs_exact``
+     - bridging setup with flood groups, the group of MAC_GROUP, an ingress mirror port, the
+       entries with mirror and copy flags of ``mc_random``, random traffic classes (seed 109).
+       Phase 2: pause held on every MAC port, 30 (Edge-switch 100) unicast frames between MAC
+       ports held in their queues, then released. Phases 3 and 4: 800 frames of the
+       ``mc_random`` mix each, egress tready 15-60 %, pause episodes (10 % of them 1,500
+       cycles), ingress gaps; bin edges ascending over 6 to 6,000 cycles (phase 3), then out
+       of order with two equal and two zero (phase 4); meanwhile reads and clear-reads of
+       watermarks and bins (mostly of queues that hold cells), snapshots read at the bins
+       with a dequeue event within 4 cycles of the snapshot cycle and at two random queues.
+       Phase 5: the other MAC ports send 300 (Edge-switch 60) short frames each to port 0
+       with tvalid held high, the reads mostly watermarks of the queues being dequeued
+     - against ``ita_mdl_obs`` (queue manager enqueues, dequeue requests and responses, the
+       model's own cycle counts): the edges' reset values; every queue's watermark (MAX, CUR)
+       exactly at every read, under traffic too; the buffer's exactly in phase 2 (while held
+       and after the drain), elsewhere at least the cells the queues hold and at most the
+       buffer, CUR 0 at quiescence; every bin's snapshot value exactly; live bins under
+       traffic between the events issued before the request and by the answer; at the end of
+       each phase the bins of every queue dequeued in it and of four other queues exactly
+       (snapshot value, then live value with clear); every bin reached by some dequeue;
+       counters reconciled, no cell leaked. Edge-switch: 300 frames per phase, 100 held, 60
+       per port in phase 5
+   * - ``trace_copies``
+     - bridging setup without floods; a group of every port (CPU port included) and the
+       longest group (Lab-min the whole replication list, 32 entries, so 34 copies with the
+       mirror and CPU copies; Edge-switch 96 entries), both reached with the mirror and
+       copy-to-CPU flags; traced inject frames sent back to back, 3 background unicast frames
+       each; stop mode fitted (Lab-min 1 frame of 7 copies, Edge-switch 8 frames of 11 and
+       one of 98), stop mode overfilled, wrap mode with two frames of the longest group, a
+       batch with one port paused (seed 113)
+     - WRITTEN, WPTR, LOST_FULL, FULL, WRAPPED as the records predicted, LOST_BUSY 0,
+       COMPLETE the records with LAST, IRQ_OBS_TRACE; every record read against the model's
+       (as ``trace``); the slot order (TS, then stage); each enqueued copy's ENQ record one
+       cycle after its MCR record; the second traced frame's ING record before the first
+       one's TX record of the paused port (no traced frame waits); every predicted copy
+       received; counters strict
+   * - ``cap_join``
+     - bridging setup without floods; a group listing the MAC ports in turn over the whole
+       replication list (Lab-min 32 entries, Edge-switch 64); bursts of 12 short frames (60
+       to 100 bytes) per MAC port with tvalid held high, three in four to the group, four
+       bursts per round; rounds: wrap with a mask-zero trigger, one-shot, wrap with the
+       trigger moved to "action group" on word 1 while frames are in flight (seed 127)
+     - CAPS (entries, 32 spare slots); MATCHED (every frame, or between the group frames and
+       every frame in the third round), WRITTEN, NOREC_FULL, NOREC_SLOT 0, WRAPPED or
+       STOPPED; every entry VALID with the SEQ its mode gives, no SEQ twice or missing, the
+       bytes of a distinct frame of the round and the model's metadata (WORDS 0001, or 0010
+       for a group frame after the change); the most frames parsed and not yet joined (probe)
+       above 8; counters reconciled (copies dropped for lack of descriptors), no cell leaked
    * - ``shaper``
      - queue 0 of port 1 shaped to 10,240 rate units (2.5 bytes per cycle), port 2 shaped to
        8,192 (2 bytes per cycle), burst 256; two ports each send 64- to 128-byte frames at
@@ -553,13 +601,16 @@ Corner cases of the requirements
 Not covered
 -----------
 
-Counter snapshot is checked (``counters``), the capture buffer (``capture``) and the trace
-records (``trace``, and one traced frame through the driver in ``driver``) against the model;
-watermarks and latency histograms are checked by ``driver`` for sums and bounds only (no model
-of their exact values). Not checked at the top level: the capture buffer's NOREC_SLOT under
-line-rate traffic and its interrupt pulse on STOPPED apart from the first match's; the
-tracer's LOST_BUSY other than 0 (the runs require 0) and its stage FIFOs under several traced
-multicast frames at once; the timestamps of trace and capture records (consistency only). The inner-tag operation (``vlan1_op``) is
+Counter snapshot is checked (``counters``), the capture buffer (``capture``, ``cap_join``)
+and the trace records (``trace``, ``trace_copies``, and one traced frame through the driver in
+``driver``) against the model; watermarks and latency histograms against the model's own cycle
+counts by ``obs_exact`` (``driver`` checks sums and bounds through the C driver). Not checked
+at the top level: the buffer-wide watermark exactly outside ``obs_exact``'s phase with every
+frame held (elsewhere its bounds), a histogram edge written under traffic, a live bin read
+under traffic exactly (bounds; exact at quiescence and through the snapshot); the capture
+buffer's interrupt pulse on STOPPED apart from the first match's; the Edge-switch's largest
+traced frame (4,098 copies; ``trace_copies`` takes 98); the timestamps of trace and capture
+records (consistency only, and the tracer's slot order). The inner-tag operation (``vlan1_op``) is
 never set by the resolver or the replicator, so no top-level run reaches it. Learn-notify mode,
 the learn rate limit and a full learn queue are not exercised at the top level (the
 exact-match testbench's). Table writes under traffic cover the exact-match entries and route
@@ -671,6 +722,55 @@ about 1 ms of Edge-switch time (20,000 frames of 64 to 200 bytes on one 25 Gb/s 
 1,000 warm-up frames, plus the fill and the drain); the frame count is the requirements' and
 stays. No run was shortened in this release (warm-up, idle phases and the coverage data of
 every run are as before); ``dwrr`` does not fit a ten-minute suite.
+
+Watermarks, histograms, tracer copies and capture joins (this revision)
+-----------------------------------------------------------------------
+
+Runs of ``obs_exact``, ``trace_copies`` and ``cap_join`` (single runs, ``make
+BUILD=... build/.../test/top_<cfg>/<run>.result``) on the tree of 16:08 UTC (this
+revision's buffer manager, tracer and capture buffer in it), Edge-switch builds of 16:14 and
+16:24; earlier runs on builds of 14:41 to 15:35 UTC with this revision's tracer and capture
+buffer but the buffer manager before its change; a machine under a load of 10 to 32:
+
+* ``obs_exact``: pass in both configurations. Lab-min: 351 queue and 34 buffer watermark
+  reads, 404 live and 793 snapshot bin reads, 33 snapshots, 518 clear-reads; 2,324
+  dequeues, latencies 5 to 19,128 cycles, every bin reached; 149 s wall. Edge-switch (300
+  frames per phase, 100 held, 60 per port in the incast): 851 queue and 27 buffer watermark
+  reads, 982 live and 1,032 snapshot bin reads, 1,532 dequeues, latencies 5 to 25,784 cycles,
+  every bin reached; 514 s wall. An earlier form of the run (all 72 queues' bins read three
+  times at the end of every phase, 800 frames per phase) did not end within the run script's
+  3,600 s on the Edge-switch; the run was shortened for it (``tb.mk``).
+* Deliberate test faults in a copy of the watermark and histogram model (outside the
+  project; each run Lab-min, seed 109): the dequeue's cell count subtracted one cycle late:
+  found (watermark MAX 10 read, 14 expected). The bin event one cycle early (the snapshot's
+  cut) and the enqueue counted one cycle late: not found, both runs pass. The cycle offsets
+  of the snapshot cut and of an enqueue's count therefore rest on the chapters' text, not
+  on this run: a read falls within one cycle of an enqueue or a dequeue of its queue too
+  rarely (one of the Lab-min run's 793 snapshot bin reads was of a bin with an event within
+  four cycles of the snapshot cycle). Before the reads were focused on queues that hold cells and
+  the incast phase was added, the first fault was not found either.
+* ``cap_join``: pass in both configurations: 32 frames parsed and not yet joined at once (the
+  parser's descriptor credits), NOREC_SLOT 0 in every round, every entry the model's (Lab-min
+  48, Edge-switch 768 entries checked), MATCHED and WRITTEN as predicted, also with the
+  trigger changed in flight.
+* ``trace_copies``: no record lost, LOST_BUSY 0 in every batch; the paused port's copy
+  waited about 3,000 cycles while the next traced frame's ING record came. On the
+  Edge-switch its builds before the last change of ``ita_mdl_trace::compare`` failed: batch 1
+  (8 frames of 11 copies, 480 records) and the longest-list frame (98 copies, 495 records)
+  passed record for record; batches 2 and 3 each reported one copy whose EDIT record's TS lay
+  one cycle before its DEQ record's: the copies to one port in two queues (a list copy and the
+  mirror copy) have editor and transmit records without a queue, so the model paired them by
+  copy order while the scheduler had dequeued the other queue first (a fault of the test's
+  matching, not of the design). ``compare()`` now leaves such ambiguous records out of the
+  per-copy checks. A first form of that rule (a record with more than one equal read record)
+  mended batch 3 but not batch 2, where stop mode had lost the other copy's record; the rule
+  now finds ambiguous records among the model's records. With it ``trace_copies`` passes in
+  both configurations and Lab-min ``trace`` passes (builds of 16:24 and 16:28).
+* With the model and scoreboard of this revision (the tracer model's first form of the
+  ambiguity rule): ``random_unicast``, ``mc_random``, ``counters``, ``trace``, ``capture``
+  and ``driver`` pass on Lab-min on the tree of 16:08; on the Edge-switch they pass on the
+  builds of 15:19 (buffer manager before its change, model before the exact-match index
+  change and the ambiguity rule).
 
 Scheduler targets, ``route_change`` and the suite's duration (this revision)
 ----------------------------------------------------------------------------

@@ -18,6 +18,9 @@
 //              queue manager's per-queue packet counts to the scheduler)
 //   q_ne     : per global queue id, the queue holds a packet not yet dequeue-requested
 //   deq      : the queue manager's dequeue response (port, queue and the packet descriptor)
+//   enq, deq_req : the queue manager's enqueue (from the buffer manager) and dequeue request
+//              (from the scheduler), as the queue manager takes them
+//   cap_joined : the buffer manager joins a frame with its descriptor (its capture tap)
 interface ita_core_probe_if (
     input logic clk
 );
@@ -45,4 +48,7 @@ interface ita_core_probe_if (
   logic                   [  PORTS-1:0] q_busy;
   logic                   [PORTS*8-1:0] q_ne;
   ita_pkg::deq_rsp_t                    deq;
+  ita_pkg::enq_req_t                    enq;
+  ita_pkg::deq_req_t                    deq_req;
+  logic                                 cap_joined;
 endinterface : ita_core_probe_if

@@ -98,9 +98,13 @@ class ita_scoreboard;
   int unsigned cpu_deq_q[bit [39:0]][$];
   longint unsigned cpu_deq_n;  // CPU-port frames whose queue was known from their dequeue
   ita_mdl_copy by_queue[$];  // copies taken by their queue where a same-bytes sibling was pending
+  // Queue watermarks and latency histograms from the queue manager's enqueues and dequeues
+  // (watch_obs(); a test that checks them starts it)
+  ita_mdl_obs obs;
 
   function new(ita_mdl_switch m);
     mdl              = m;
+    obs              = new(m.cfg);
     errors           = 0;
     max_errors_shown = 20;
     received         = 0;
@@ -128,6 +132,23 @@ class ita_scoreboard;
     rebound          = 0;
     cpu_deq_n        = 0;
   endfunction
+
+  // Steps the watermark and histogram model (ita_mdl_obs) once per core cycle with the queue
+  // manager's enqueue, dequeue request and dequeue response and the table-access request of
+  // that cycle; a core reset returns it to its reset state. Its own errors count here.
+  task watch_obs(virtual ita_core_probe_if vif, virtual ita_clk_rst_if crif);
+    int unsigned e0;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        if (obs.started) obs.reset();
+        continue;
+      end
+      e0 = obs.errors;
+      obs.step(crif.core_cycle, vif.enq, vif.deq_req, vif.deq, vif.ta_req);
+      errors += obs.errors - e0;
+    end
+  endtask
 
   // Notes the queue of every dequeue to the CPU port (the queue manager's dequeue response),
   // keyed by the frame's ingress port and ingress timestamp: its frames leave on the trap

@@ -298,7 +298,25 @@ class ita_mdl_tables;
     slot_idx.delete(key);
   endfunction
 
+  // The exact-match engine stores dest.index in the bits a port id (CPU port included) or a
+  // group index needs, the wider of the two (chapter "Exact-match engine", entry layout); the
+  // bits above read 0 in a lookup result.
+  function bit [9:0] stored_index(bit [9:0] i);
+    int unsigned n;
+    int unsigned w;
+    n = (cfg.nports + 1 > cfg.cfg.NGROUPS) ? cfg.nports + 1 : cfg.cfg.NGROUPS;
+    w = (n > 1) ? $clog2(n) : 1;
+    return (w >= 10) ? i : (i & 10'((1 << w) - 1));
+  endfunction
+
   function bit lookup_mac(int unsigned vid, bit [47:0] m, output ita_pkg::em_entry_t e);
+    bit found;
+    found = lookup_mac_raw(vid, m, e);
+    e.dest.index = stored_index(e.dest.index);
+    return found;
+  endfunction
+
+  local function bit lookup_mac_raw(int unsigned vid, bit [47:0] m, output ita_pkg::em_entry_t e);
     bit [59:0] k;
     k = mac_key(vid, m);
     if (view_en && mac_log.exists(k)) begin

@@ -32,18 +32,22 @@ class ita_mdl_trace_rec;
   bit                         taken;  // read records: matched to a model record
   // Copy stages: the copy the record belongs to (model records), -1 for frame stages
   int                         copy_idx;
+  // Model records: more than one read record equals it (copies that the record's fields do
+  // not tell apart); its pairing with a copy is then not known (compare())
+  bit                         ambiguous;
 
   function new(ita_pkg::trc_stage_e s, int unsigned i, bit l, bit [63:0] d, bit [63:0] c);
-    stage    = s;
-    id       = i;
-    last     = l;
-    data     = d;
-    care     = c;
-    ts       = 0;
-    slot     = 0;
-    got      = null;
-    taken    = 1'b0;
-    copy_idx = -1;
+    stage     = s;
+    id        = i;
+    last      = l;
+    data      = d;
+    care      = c;
+    ts        = 0;
+    slot      = 0;
+    got       = null;
+    taken     = 1'b0;
+    copy_idx  = -1;
+    ambiguous = 1'b0;
   endfunction
 
   // A read record equals this model record where the model cares.
@@ -431,21 +435,56 @@ class ita_mdl_trace;
   // TX; the head cell of BM, ENQ and DEQ is one cell; DEQ's sojourn is its response cycle
   // (TS - 1, the record reaches the tracer the cycle after the event) minus ENQ's ts_enq,
   // modulo 2^24. Returns the number of faults, each described in msgs.
+  // pick: which of several equal read records a model record takes. Copies of one frame to
+  // one port and queue leave records that differ only in what the model does not predict
+  // (timestamps, cell pointers), so they cannot be told apart (the chapter tells copies apart
+  // by port and queue; the editor and transmit records carry no queue, so there copies to one
+  // port in different queues look alike too, and their order is the scheduler's). A model
+  // record that another model record of the frame equals where both are predicted is
+  // ambiguous: it must find a read record, but the checks between the records of its copy
+  // (TS order, cells, sojourn) leave it out. PICK_FIRST: the
+  // first in the order of got; PICK_OLDEST: model records in copy order take the read
+  // record with the lowest TS (every record read, or the oldest kept: stop mode);
+  // PICK_NEWEST: model records in reverse take the one with the highest TS (the newest kept:
+  // wrap mode).
+  typedef enum int unsigned {
+    PICK_FIRST  = 0,
+    PICK_OLDEST = 1,
+    PICK_NEWEST = 2
+  } pick_e;
+
   function int unsigned compare(ita_mdl_trace_rec exp[$], ita_mdl_trace_rec got[$],
-                                ref string msgs[$]);
+                                ref string msgs[$], input pick_e pick = PICK_FIRST);
     int unsigned bad;
     ita_mdl_trace_rec frame_at[int unsigned];
     ita_mdl_trace_rec copy_at[int][int unsigned];
     bad = 0;
-    foreach (exp[i]) begin
-      exp[i].got = null;
+    foreach (exp[i]) exp[i].got = null;
+    for (int k = 0; k < exp.size(); k++) begin
+      int i;
+      int best;
+      i = (pick == PICK_NEWEST) ? exp.size() - 1 - k : k;
+      best = -1;
+      // Ambiguous: another model record of the frame looks the same where both are predicted
+      // (found on the model side, as a read record of the other one may have been lost)
+      exp[i].ambiguous = 1'b0;
+      foreach (exp[o])
+      if (o != i && exp[o].stage == exp[i].stage && exp[o].last == exp[i].last &&
+          ((exp[o].data ^ exp[i].data) & exp[o].care & exp[i].care) == '0)
+        exp[i].ambiguous = 1'b1;
       foreach (got[j]) begin
-        if (!got[j].taken && exp[i].equals(got[j])) begin
-          exp[i].got   = got[j];
-          got[j].taken = 1'b1;
-          break;
-        end
+        if (got[j].taken || !exp[i].equals(got[j])) continue;
+        if (best < 0 || (pick == PICK_OLDEST && got[j].ts < got[best].ts) ||
+            (pick == PICK_NEWEST && got[j].ts > got[best].ts))
+          best = j;
+        if (pick == PICK_FIRST) break;
       end
+      if (best >= 0) begin
+        exp[i].got      = got[best];
+        got[best].taken = 1'b1;
+      end
+    end
+    foreach (exp[i]) begin
       if (exp[i].got == null) begin
         string s;
         s = "";
@@ -455,7 +494,8 @@ class ita_mdl_trace;
         bad++;
       end else if (exp[i].copy_idx < 0) begin
         frame_at[int'(exp[i].stage)] = exp[i].got;
-      end else begin
+      end else if (!exp[i].ambiguous) begin
+        // A copy's records are checked against each other only where the pairing is known
         copy_at[exp[i].copy_idx][int'(exp[i].stage)] = exp[i].got;
       end
     end
@@ -539,6 +579,47 @@ class ita_mdl_trace;
             bad++;
           end
         end
+      end
+    end
+    return bad;
+  endfunction
+
+  // Slot order of records read in slot order (chapter "Packet tracer", "Ordering"): records
+  // are in the RAM in the order they reached the tracer, by TS, and records with the same TS
+  // in stage order (one record per stage and cycle, so the stages of one TS increase).
+  // Returns the number of faults, each described in msgs.
+  function int unsigned check_slot_order(ita_mdl_trace_rec got[$], ref string msgs[$]);
+    int unsigned bad;
+    bad = 0;
+    for (int i = 1; i < got.size(); i++) begin
+      if (got[i].ts > got[i-1].ts) continue;
+      if (got[i].ts == got[i-1].ts && int'(got[i].stage) > int'(got[i-1].stage)) continue;
+      msgs.push_back($sformatf("slot order: %s after %s", got[i].brief(), got[i-1].brief()));
+      bad++;
+    end
+    return bad;
+  endfunction
+
+  // The MCR record of an enqueued copy reaches the tracer one cycle before the copy's ENQ
+  // record (chapter "Packet tracer", "Ordering"), for the model records of one frame (exp)
+  // after compare() matched them. Returns the number of faults.
+  function int unsigned check_mcr_enq(ita_mdl_trace_rec exp[$], ref string msgs[$]);
+    ita_mdl_trace_rec mcr[int];
+    ita_mdl_trace_rec enq[int];
+    int unsigned bad;
+    bad = 0;
+    foreach (exp[i]) begin
+      if (exp[i].got == null || exp[i].copy_idx < 0) continue;
+      if (exp[i].stage == ita_pkg::TRC_MCR) mcr[exp[i].copy_idx] = exp[i].got;
+      if (exp[i].stage == ita_pkg::TRC_ENQ) enq[exp[i].copy_idx] = exp[i].got;
+    end
+    foreach (enq[c]) begin
+      if (!mcr.exists(c)) continue;
+      if (enq[c].ts != mcr[c].ts + 1) begin
+        msgs.push_back(
+            $sformatf("copy %0d: ENQ TS %0d, MCR TS %0d (one cycle before)", c, enq[c].ts, mcr[c].ts
+            ));
+        bad++;
       end
     end
     return bad;

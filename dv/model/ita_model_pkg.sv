@@ -8,7 +8,8 @@
 // (one prediction: a drop or the copies), ita_mdl_replicator (group copies), ita_mdl_editor
 // (edited bytes of a copy), ita_mdl_counters (expected counters), ita_mdl_switch (the whole
 // pipeline), ita_mdl_irq (interrupt registers), ita_mdl_trace (the packet tracer's records of
-// a traced frame) and ita_mdl_capture (the capture buffer's trigger and records).
+// a traced frame), ita_mdl_capture (the capture buffer's trigger and records) and ita_mdl_obs
+// (queue watermarks and latency histograms from the enqueues and dequeues).
 package ita_model_pkg;
   `include "ita_mdl_cfg.svh"
   `include "ita_frame.svh"
@@ -25,4 +26,5 @@ package ita_model_pkg;
   `include "ita_mdl_capture.svh"
   `include "ita_mdl_switch.svh"
   `include "ita_mdl_irq.svh"
+  `include "ita_mdl_obs.svh"
 endpackage : ita_model_pkg

@@ -38,8 +38,12 @@ module ita_tb_probe #(
   assign pif.ef_data = DATA_W'(ita_tb_top.u_dut.u_ped.u_disp.o_wdata);
   // Egress back-pressure from the MACs (port clock levels seen at the core clock edge)
   assign pif.eg_bp = |(ita_tb_top.tx_tvalid & ~ita_tb_top.tx_tready);
-  // The queue manager's dequeue response
+  // The queue manager's dequeue response, enqueue and dequeue request
   assign pif.deq = ita_tb_top.u_dut.deq_rsp;
+  assign pif.enq = ita_tb_top.u_dut.u_qm.i_enq;
+  assign pif.deq_req = ita_tb_top.u_dut.u_qm.i_deq;
+  // Each join of the buffer manager (its capture tap)
+  assign pif.cap_joined = ita_tb_top.u_dut.cap_tap.joined;
   // Queues of each port holding a packet not yet dequeue-requested (CPU port last)
   localparam int unsigned NQ = CFG.NQUEUES;
   for (genvar q = 0; q < PORTS * 8; q++) begin : g_qne

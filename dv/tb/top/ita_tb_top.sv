@@ -312,6 +312,21 @@ module ita_tb_top;
         x = new(CFG);
         t = x;
       end
+      "obs_exact": begin
+        ita_test_obs_exact x;
+        x = new(CFG);
+        t = x;
+      end
+      "trace_copies": begin
+        ita_test_trace_copies x;
+        x = new(CFG);
+        t = x;
+      end
+      "cap_join": begin
+        ita_test_cap_join x;
+        x = new(CFG);
+        t = x;
+      end
       "mc_target": begin
         ita_test_mc_target x;
         x = new(CFG);

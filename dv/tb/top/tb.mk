@@ -23,7 +23,7 @@ top_RUNS := model_parse random_unicast reset_traffic buffer_exhaust idle_latency
   table_range \
   interrupts reset_domains driver routed route_change mc_random mc_random_s2 \
   mc_random_s3 mc_random_mircpu edits learning counters shaper \
-  trace capture
+  trace capture obs_exact trace_copies cap_join
 top_VFLAGS := --coverage-user --timescale 1ps/1ps
 top_ARGS_model_parse := $(TOP_COMMON_ARGS) +test=model_parse +seed=3
 top_ARGS_random_unicast := $(TOP_COMMON_ARGS) +test=random_unicast +seed=7 +frames=2000
@@ -68,11 +68,28 @@ top_ARGS_trace := $(TOP_COMMON_ARGS) +test=trace +seed=89 +batches=6
 # capture: random trigger words under random traffic, one-shot and wrap rounds, every entry
 # read back against the model's frames; the counter freeze at the trigger frame; interrupt.
 top_ARGS_capture := $(TOP_COMMON_ARGS) +test=capture +seed=97
+# obs_exact: queue watermarks and latency histogram bins against the model's own cycle
+# counts: frames held by pause (every watermark exact, the buffer's too), then random congested
+# traffic with programmed edges (ascending, then out of order) and reads, clear-reads and
+# snapshots under traffic, an incast with reads of the queues being dequeued; every watermark
+# and bin exact at quiescence.
+top_ARGS_obs_exact := $(TOP_COMMON_ARGS) +test=obs_exact +seed=109
+# trace_copies: traced frames of the most copies (a group of every port, the longest list,
+# mirror and CPU copies) back to back, every record against the model, LOST_BUSY 0, slot
+# order; a traced frame not held behind a copy waiting at a paused port.
+top_ARGS_trace_copies := $(TOP_COMMON_ARGS) +test=trace_copies +seed=113
+# cap_join: the capture buffer with many matching frames waiting for their join (bursts of
+# short frames, half to a group whose copies back up the replicator): every entry against the
+# model, NOREC_SLOT 0, no gap in SEQ; wrap, one-shot, and a trigger changed in flight.
+top_ARGS_cap_join := $(TOP_COMMON_ARGS) +test=cap_join +seed=127
 # shaper: measured queue and port shaper rates within the scheduler chapter's tolerance
 # (MEASURE shaper_queue_rate_error, shaper_port_rate_error).
 top_ARGS_shaper := $(TOP_COMMON_ARGS) +test=shaper +seed=71
 $(foreach c,edge lab,$(foreach r,$(top_RUNS), \
   $(eval top_ARGS_$(r)_$(c) := +verilator+coverage+file+$(BUILD)/test/top_$(c)/$(r).dat)))
+
+# obs_exact on the Edge-switch with fewer frames (its 72 queues' table reads dominate the run)
+top_ARGS_obs_exact_edge += +frames=300 +fill=100 +incast=60
 
 # The Edge-switch's performance targets, in the same build as the Edge-switch runs above.
 top_RUNS_edge := line_rate line_rate_25g parser_burst mc_target incast dwrr
