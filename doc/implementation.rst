@@ -52,7 +52,7 @@ How the figures are made
 ``make pnr [PNR_UNITS=<units>]``
    The unit-by-unit layout of Lab-min: the same settings and constraints as ``synth-unit``,
    with ``ITA_CFG = lab`` (the wrapper's parameter ``LAB`` selects ``CFG_LAB``), for each unit
-   of ``PNR_UNITS`` (default all eight) through the stock flow's detailed routing and final
+   of ``PNR_UNITS`` (default all twelve) through the stock flow's detailed routing and final
    report, then ``syn/unit/pnr_check.tcl`` on the final database: the detailed router's DRC
    count, every signal net with a routed wire, and the worst setup and hold slack at each of
    the corners ``WC`` (slow) and ``BC`` (fast), with propagated clocks and the parasitics the
@@ -103,6 +103,18 @@ Settings shared by every run
   a unit whose ports need more edge than the utilization target gives: the pins may take at
   most half of the pin positions of the four edges (one every second track of the pin
   layers), and the utilization is lowered to fit that core.
+* Units with more than 64 RAM macros (in the Edge-switch configuration EM, QM, BM and ING; no
+  unit of Lab-min): the floorplan step skips its timing repair (``floorplan_pins.tcl`` sets a
+  setup margin far below any slack for that step only), and ``syn/unit/macro_grid.tcl``
+  (``MACRO_PLACEMENT_TCL``) places the macros in a regular array over the core, sorted by RAM
+  instance and tile index, in shelves with the placement halo and a 4 um channel each, the
+  remaining core height spread evenly between the shelves; the flow's macro placer then finds
+  every macro placed and does nothing. The macro placer places the macros of the other units.
+  Reason: on the queue manager (704 macros, commit 5a8e4fb) the floorplan's repair worked
+  for 9 minutes on the unbuffered macro nets without progress (worst slack -10,036 to
+  -9,676 ps over 970 iterations) and the macro placer gave no result in 17 minutes, like the
+  exact-match engine's macro placement in the earlier runs (below). The array is not
+  optimized for wire length; its figures are those of a plain regular placement.
 
 Lab-min per unit
 ----------------
@@ -305,6 +317,96 @@ What remains large, from the after runs' netlists (flip-flops by register):
   area than the flops once their placement halo is counted, as the RAM map counts it; they
   are not used, and EM stays past 40,000 cells.
 
+Lab-min units alone, commit 5a8e4fb and the later work
+------------------------------------------------------
+
+The same target, ``make synth-unit UNIT=<unit> UNIT_STEP=synth ITA_CFG=lab``, for the units
+reduced after commit 5a8e4fb. "Before" is commit 5a8e4fb (the unit's files as committed);
+"after" is commit 5a8e4fb with the unit's changes in the work tree (the other units' files
+as they stood at the time of the run; the figure depends on them only through shared packages
+and the common cells). Cells with RAM macros; area in um2 (cells and macros, no halo).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before: cells / flip-flops / macros / area
+     - After: cells / flip-flops / macros / area
+   * - EM
+     - 59,463 / 8,566 / 0 / 7,733.5
+     - 49,762 / 7,906 / 0 / 6,719.3
+   * - ING (with the tracer tap)
+     - 41,354 / 6,192 / 25 / 11,620.7
+     - 39,478 / 5,819 / 25 / 11,339.0
+   * - PED
+     - 75,137 / 13,216 / 61 / 23,808.8
+     - 39,673 / 6,329 / 80 / 20,375.6
+   * - OBS, counter banks
+     - 178,010 / 28,636 / 63 / 30,719.7
+     - 166,037 / 26,280 / 63 / 29,024.9
+   * - OBS, counter banks, tracer and capture buffer
+     - 178,010 / 28,636 / 63 / 30,719.7
+     - 196,518 / 31,300 / 59 / 33,450.0
+
+The changes, no function and no throughput left out (each unit's chapter gives them):
+
+* EM (chapter "Exact-match engine"): of a stored destination index only the bits that a port
+  up to the CPU port or a group index below ``NGROUPS`` needs (``ita_em_pkg::dest_idx_w``:
+  Lab-min 3 bits, Edge-switch 10, unchanged), so the way RAMs, CAM slots and write-forwarding
+  registers of Lab-min are 69 bits wide instead of 76; the writes of the two following stages
+  forwarded as compare results and entry attributes instead of whole entries; way RAMs of at
+  most 4,096 bits (flops) read in every cycle without a read enable. Intermediate figure
+  (first two changes): 51,811 cells.
+* ING (chapter "Ingress aggregator"): drop-event counting slots only for the reasons a source
+  can have (a MAC port 3, the CPU source 2: 14 slots on Lab-min instead of 20), and the CPU
+  source's drop-event FIFO 4 entries instead of 8, the inject stream back-pressured while it
+  is full, so that no event is lost. Intermediate figure (first change): 40,204 cells.
+* PED (chapter "Packet editor and dispatcher"): the egress FIFO head taken from its RAM's read
+  register, the editor's plan RAM, its snapshot and previous-word RAMs addressed by port and frame
+  entry, the trap-header FIFO of 4 entries, the descriptor bits and counter widths the configuration
+  needs, a side RAM for the descriptors' side fields. Intermediate figures, in that order: 56,566,
+  44,967, 43,324 and 40,135 cells.
+* OBS, counter banks (chapter "Observability unit"): the access tag follows the fixed-latency
+  issue in a 4-bit shift register of the unit instead of travelling through every bank; the
+  banks' 128-bit result registers are replaced by one operand register pair of the unit (the
+  answer cycle is unchanged); deferred-event stores keep only what a bank's events carry; an
+  event on an entry whose deferred event is older than the snapshot takes its place, so that
+  no second adder pair makes the snapshot value (an access may wait one more cycle per such
+  entry). The "after" of this row is commit 5a8e4fb with these two files only (a copy of the
+  tree).
+* OBS, tracer and capture buffer (chapters "Packet tracer" and "Observability unit"): the
+  second "after" is the work tree at 14:34 UTC, with the counter-bank changes as they stood
+  then and the reworked tracer and capture buffer. The tracer writes every record of a cycle
+  (up to eleven) in the next cycle, so that none is lost: sixteen banks of record RAM, which
+  on Lab-min (64 slots, 4-word banks) are in flops: 10,603 of the unit's 31,300 flip-flops
+  (record RAM 7,490, bank read registers 1,872), read from that netlist by instance name; the
+  capture buffer has 4,833 flip-flops and six register-file tiles (byte RAM 128 x 384).
+
+Against the aim of 40,000 cells: ING (39,478) and PED (39,673, 327 below) are within it after
+these changes. OBS is past it by 126,037 cells with the counter-bank changes (166,037), more
+with the reworked tracer: the twelve counter banks (about 81,000 cells in a synthesis with the
+hierarchy kept, outside the make targets: per 128-bit bank the pipeline, last-write and
+forwarding registers, the histogram bank's flags, the counter and snapshot RAMs of the 5- and
+8-entry banks in flops, below the RAM map's 16 words) and the capture buffer and tracer (about
+51,000 cells at commit 5a8e4fb in that synthesis). EM is past it by 9,762 cells: its 16 read
+ports (two lookups, two tables, four ways, each read in every cycle) and the write multiplexers
+of the 64 x 69 storage bits in flops take about 33,000 of its cells (a synthesis with EM's
+submodules kept, run outside the make targets); register-file tiles (32 words, 8 used) are
+larger than these flops once their halo is counted as the RAM map counts it (two 32x46 tiles per
+8 x 69 array: 419 um2 against 248 um2 of flops), so the map keeps flops. None of these figures
+has a timing figure (``UNIT_STEP=synth`` has none), and ``make synth-lab`` was not run on this
+state.
+
+The same target on the committed RTL of this release (commit a8696dc, a copy of the tree; the
+RAM map of commit c6d361c): OBS 196,518 cells, 31,300 flip-flops, 59 macros, 33,450.0 um2
+(equal to the work-tree figure of the table); BM 37,815 / 5,054 / 29 / 12,086.1 with its banks
+as four 128-bit RAMs of one cell per address (two ``fakeram7_128x64`` tiles each, the least
+area of the one-port shapes), the write-collect registers and the release queue of one entry
+per cell (28,706 / 4,445 / 17 / 16,641.3 in the Lab-min table above, before those changes):
+within the aim. EM on the final state of its files: 49,866 / 7,906 / 0 / 6,732.8 (after an
+assertion was added to the 49,762 run's RTL; synthesis ignores assertions, so the difference
+is the mapping's run-to-run variation, not a change of logic).
+
 Lab-min whole-design timing after synthesis
 -------------------------------------------
 
@@ -379,11 +481,8 @@ estimated from placement (a check of the script, not a sign-off figure), gives s
 +40.6 ps (fast), and fails as it must there: no router DRC report, 32,344 signal nets without
 wires.
 
-Detailed routing was started and did not finish in the time of this run (it was stopped in
-the router's pin access), so the parser has no routed figure yet: no router DRC count, no
-sign-off check and no ``make pnr`` pass. This is a miss of this release; its best figures are
-those of global routing above (setup +193.6 ps at the slow corner, hold +40.2 ps at the fast
-corner, no overflow).
+In the first run detailed routing was started and did not finish (it was stopped in the
+router's pin access).
 
 A second run of ``make pnr PNR_UNITS=prs`` (commit fbe6448; the parser, the common cells and
 the parse-result types are the same in the release) on a machine shared with the release's
@@ -392,7 +491,45 @@ global routing in 65 minutes and global routing in 46, and passed the router's p
 Its first pass of detailed routing (1 hour) ended with 9,566 violations; the second pass had
 brought them to 4,950 at 60 percent when the run was stopped, after 2 hours 30 minutes of
 detailed routing, to free the machine for the release's test run. The parser still has no
-routed figure, DRC count or sign-off check; its best figures remain those of global routing.
+routed figure, DRC count or sign-off check from that run.
+
+A third run of ``make pnr PNR_UNITS=prs`` (commit 5a8e4fb, on a copy of the tree; the parser's
+RTL is that of the runs above; 4 threads for the flow, load average about 30 on 8 cores)
+repeated every figure of the table and of the paragraph above to the last digit: synthesis
+33,461 cells and 7,500 flip-flops, floorplan +500.5 ps, placement +198.0 ps, clock-tree
+synthesis +246.9 ps with hold +40.6 ps at the fast corner and no hold violation to repair,
+global routing +193.6 ps with hold +40.2 ps and no overflow (12.72 percent of the routing
+resources). Synthesis started at 13:48 UTC, global routing ended at 14:37 (49 minutes), and
+detailed routing started at 14:38. This time, with the same input, the detailed router went
+further: pin access 27 minutes, the first pass ended with 9,566 violations as in the second run
+(at 15:58, 52 minutes into routing), the following passes with 974, 530, 27, 4 and 4 violations
+(the second pass took 19 minutes, the later ones a few minutes each; the second run, with 3
+threads for the flow, had 4,950 at 60 percent of its second pass after 2 hours 30 minutes of
+detailed routing). Detailed routing ended with no violation at 16:27 (1 hour 50 minutes for the
+routing step), no antenna violation; the final report and ``syn/unit/pnr_check.tcl`` followed,
+and ``make pnr PNR_UNITS=prs`` passed at 16:33:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check (``pnr_check.txt``, parasitics extracted from the routed design)
+     - Result
+   * - router DRC violations
+     - 0
+   * - signal nets without a routed wire
+     - 0 of 32,344
+   * - setup, slow corner (WC)
+     - +231.3 ps (worst path ``g_bnd[6]`` ``t.nxt_r`` to ``g_bnd[7]`` ``t.nxt_type``)
+   * - hold, slow corner
+     - +89.5 ps
+   * - setup, fast corner (BC)
+     - +755.1 ps
+   * - hold, fast corner
+     - +39.4 ps
+
+The parser of Lab-min is the first unit laid out through ``make pnr`` to the targets of this
+chapter (every net routed, no router DRC violation, no negative setup or hold slack at either
+corner); total wire length 147,180 um, 42 percent utilization after routing.
 
 
 Units alone, Edge-switch configuration (commit ec10f9a)
@@ -652,18 +789,150 @@ Parser and aggregator placed, ``make synth-unit UNIT=<unit> UNIT_STEP=place``
    delay, +232.8 ps) is its best. Its 300 macros are the per-port packet FIFOs and status
    FIFOs (``fakeregfile_128x64``; 324 before the register-file packing).
 
+Dispatcher alone, ``make synth-unit UNIT=ped UNIT_STEP=synth``
+   The dispatcher of the Edge-switch in the work tree after the Lab-min reductions of "Lab-min
+   units alone, commit 5a8e4fb and the later work": 180,025 cells, 29,658 flip-flops, 166
+   macros (131 ``fakeregfile_128x64``, 18 ``32x46``, 17 ``64x64``), 65,280.5 um2; no timing
+   at this step, and no run of commit 5a8e4fb with this target (the older figure of the table
+   "Units alone", 268,147 cells without macros, is of commit ec10f9a, before the RAM map). Of
+   the flip-flops, 18,810 are the nine core-side egress FIFOs (4 words of 521 bits,
+   ``ita_sync_fifo``), kept in flops: in register-file tiles each would take twelve 32x46
+   tiles, about 2.7 times the area of the flops by the RAM map's figures. The editor's
+   per-port arrays (previous words, plan, snapshot) are RAMs in macros.
+
+Edge-switch units alone, commit 5a8e4fb
+---------------------------------------
+
+The units of the Edge-switch that had not been placed since the RAM map and the
+clock-domain constraints of this chapter, each alone, one at a time, on a copy of commit
+5a8e4fb, ``JOBS=2``, on a machine shared with other builds (load average about 30 on 8 cores).
+The queue manager's run was given the macro array and the skipped floorplan repair of this
+chapter's settings on the command line (the copy's settings predate them); the other runs
+(36 macros, or synthesis only) are not affected by them.
+
+Queue manager (QM), ``make synth-unit UNIT=qm UNIT_STEP=place``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells / flip-flops / macros / area (um2)
+     - WNS / TNS / worst slack (ps)
+     - Worst path (path cells)
+   * - synthesis (``UNIT_STEP=synth`` figures)
+     - 146,556 / 6,327 / 704 / 208,447.1
+     - no timing at this step
+     -
+   * - floorplan (no timing repair)
+     - same
+     - not a timing result (-10,036.4 / -85,034,968 / -10,036.4, unbuffered macro nets)
+     - input ``i_deq`` to the read address of a descriptor-RAM tile (22)
+   * - place
+     - same
+     - not measured: stopped in global placement after 65 minutes
+     - the global placer's own estimate after its first timing-driven repair: worst slack
+       -2,442 ps
+
+The 704 macros are all ``fakeregfile_128x64``: 640 for the descriptor RAM (267 bits x 16,384
+words in 5 x 128 tiles), 32 for the descriptor link RAM and 32 for the free list (14 bits x
+16,384 words, four words packed into each 56-bit tile word). Die: 730.8 um square for the
+utilization target (3,271 ports, 157.0 um of core side needed for the pins: not
+pin-limited). Synthesis took 7 minutes 19 seconds. The flow's macro placer was stopped after
+17 minutes without a result; the run went on from the floorplan with the macro array above
+(16 shelves of 44 tiles, placed in seconds). The power grid took 10 minutes; placement started
+at 14:41 UTC: the global placement without pins 18 minutes, then the timing-driven global
+placement, whose first timing-driven step (at 63 percent overflow) repaired 10,695 nets with
+60,799 buffers and estimated a worst slack of -2,442 ps.
+The run was stopped at 15:46, in the placer's first routability iteration at 59 percent
+overflow, 65 minutes into placement, with the resizing and detailed placement still to run.
+There is therefore no placed figure of the queue manager; the estimate above is the placer's
+intermediate figure, not the target's; it indicates that the unit as committed misses 625 MHz
+after placement, and no failing path was reported by the placer.
+
+The descriptor RAM's paths, read from the RTL of commit 5a8e4fb (the floorplan's worst path is
+the first of them, unbuffered): the read address comes
+from the dequeue request through the 72-to-1 select of the queue heads in the request cycle
+and drives the address pins of 640 tiles spread over a 730 um die, and in the next cycle the
+read data of the tile read last is selected over 128 tile rows (267 bits) into the response
+register; the write data of an enqueue goes from the unit's input to 128 tiles per bit in the
+enqueue cycle. A pipelined descriptor RAM was designed for them (registered address and
+enable fan-out to the macro tiles, a pipelined read multiplexer): the RAM in
+banks of at most 2,048 words (8 on the Edge-switch, 80 tiles each), read and written one
+cycle after the request from registered per-bank enables, address and write data, each
+bank's read data registered in its own read register, and the bank select into the response
+register in the cycle after; the dequeue latency ``QM_DEQ_LAT`` becomes 4 cycles instead of 2
+(the descriptor-table read 4, the queue-table read 2 as before), so the scheduler's busy
+window becomes 7 cycles and the idle latency grows by 2 cycles. It is not in this revision:
+it changes the specified dequeue latency, and the buffer-manager bench and the reference
+model, which hold the specified value, must change with it. It was tried on a copy of commit
+5a8e4fb with the bench's dequeue latency set to 4:
+``make lint`` and ``make elab`` clean; ``make test TB=bmqm`` runs of both configurations
+(smoke, random, sameq, claim, reset, exhaust, errors, bank, mcast, adm, bound, errors_mc,
+exhaust_mc, reset_mc) pass, 28 of 28; of the 16-descriptor variant ``bmqm_pd`` exhaust and
+mcast pass and random fails its goal of a same-cycle enqueue and dequeue on a one-packet
+queue with 1,000 frames (it passes with 3,000); top-level runs pass: Lab-min idle_latency
+(37, 21, 38, 22 cycles; the top-level test plan records 35, 19, 36, 20 for the committed
+design), random_unicast, counters, table_writes, table_range, mc_random, reset_traffic, trace,
+buffer_exhaust; Edge-switch idle_latency (38, 21, 38, 21 cycles; recorded 36, 19, 36, 19;
+target at most 40), line_rate (no drop), shaper, random_unicast, mc_random, counters,
+table_range, reset_traffic, trace and buffer_exhaust. Synthesis of that copy (``make
+synth-unit UNIT=qm UNIT_STEP=synth``): 152,373 cells, 9,143 flip-flops, 704 macros, 209,861.8
+um2, against 146,556, 6,327, 704 and 208,447.1 of commit 5a8e4fb: 2,816 flip-flops more, most
+of them the eight banks' 267-bit read registers. It was not placed: there is no placed figure
+of the pipelined queue manager.
+
+Buffer manager (BM), ``make synth-unit UNIT=bm UNIT_STEP=synth`` (commit 5a8e4fb, the same
+copy): 150,995 cells, 8,244 flip-flops, 395 macros, 756,714.2 um2; no timing at this step.
+The macros: the packet buffer in 256 ``fakeram7_256x256``, the reference counts in 64
+``fakeregfile_128x64``, the cell link RAM and the free list in 32 each, the descriptor FIFO in
+6 ``fakeregfile_32x46``, the release FIFO in 4 ``fakeregfile_128x64`` and the record FIFO in
+one ``fakeregfile_64x64`` (516 macros in the table "Units alone" of commit ec10f9a, before the
+register-file packing). It was not placed: no flow time was left after the queue manager's
+run (one flow run at a time on the shared machine). The buffer manager's RTL is being
+changed in the work tree (the Lab-min cell write); this figure is of the committed unit.
+Exact-match engine (EM), ``make synth-unit UNIT=em UNIT_STEP=synth`` (commit 5a8e4fb, the
+same copy): 94,183 cells, 6,470 flip-flops, 514 macros, 151,674.6 um2; no timing at this step.
+The macros are ``fakeregfile_128x64``: 32 for each of the 16 way RAMs (two tables, two lookup
+copies, four ways) and one for each table's hit-bit RAM (128 macros for the hit bits in the
+table "Units alone" of commit ec10f9a, 640 in all then). Not placed, for the same reason as
+the buffer manager.
+
+Action resolver (RSV), ``make synth-unit UNIT=rsv UNIT_STEP=place`` (commit 5a8e4fb, the same
+copy; 36 macros, so the flow's macro placer placed them): 18,042 cells, 3,418 flip-flops, 36
+macros, 12,413.9 um2; after placement WNS -58.2 ps, TNS -1,210.3 ps, worst slack -58.2 ps. The
+worst path (16 cells): the table-access index register ``u_tables.ta_idx_r[0]`` through a
+small select onto the tables' shared write address bit 0, then a chain of 14 placement
+buffers to the write mask of a tile of table 4. In a packed register-file array the RAM map
+decodes each tile's write mask from the low write-address bits in the cycle of the write, so
+that bit drives the mask pins of every tile of the array. The resolver met 625 MHz after
+placement at commit ec10f9a (+330.4 ps, before the register-file packing); it misses now by
+58 ps. Not corrected in this revision.
+
 What was not run, and misses
 ----------------------------
 
 * The whole-design timing step of ``make synth`` (Edge-switch): see the Edge-switch section.
   On commit 0d29575 ``make synth`` stopped at the flow's memory check on the dispatcher
-  editor's 4,608-bit register array (corrected since, not rerun).
-* Placement of the Edge-switch units other than the parser; the aggregator was stopped in
-  macro placement (its floorplan figure is above). Placement of EM, QM, BM, PED and SCH in
-  this configuration is for the rewritten units, at the end of this release's work.
-* ``make pnr`` of the Lab-min units other than the parser: they follow at release. ING, EM,
-  PED and OBS are past the 40,000 cells aimed at; best figures: OBS and ING in "Lab-min units
-  alone" (after), EM and PED in the Lab-min table. OBS, MCR and CTL now have unit wrappers
+  editor's 4,608-bit register array (corrected since). Two attempts are recorded there; it was
+  not run again on commit 5a8e4fb or later (the machine's flow time went to the unit
+  placements and the parser's layout).
+* Placement of the Edge-switch units (section "Edge-switch units alone, commit 5a8e4fb"): of
+  the units not placed since the RAM map and the clock-domain constraints, the queue manager
+  was taken into placement and stopped there after 65 minutes (the placer's estimate -2,442
+  ps); its fix (the pipelined descriptor RAM) changes the specified dequeue latency and is not
+  in this revision. EM, BM, PED, SCH, RSV, LPM, MCR, CTL and OBS were not placed in the
+  Edge-switch configuration on this revision (no flow time was left; BM, EM and PED went
+  through synthesis only); the aggregator was stopped in macro placement before (its
+  floorplan figure is above). Their best figures are those of the table "Units alone,
+  Edge-switch configuration (commit ec10f9a)" and of the parser and aggregator above. No
+  Edge-switch unit other than the parser and the resolver (commit ec10f9a) has a placed
+  figure: the aim of every core unit placed at 625 MHz without negative setup slack is
+  missed.
+* ``make pnr`` of the Lab-min units other than the parser (the parser passed it on commit
+  5a8e4fb, section "Lab-min layout"): they follow at release. EM and OBS
+  are past the 40,000 cells aimed at after this revision's reductions (EM 49,762, OBS 166,037
+  with the counter-bank changes; section "Lab-min units alone, commit 5a8e4fb and the later
+  work"); ING and PED are now within it. OBS, MCR and CTL now have unit wrappers
   and ``PNR_UNITS`` lists all twelve units by default; the wrappers of EM (whose unit's
   ports had changed, so that ``make synth-unit UNIT=em`` did not elaborate) and PED (two
   ports missing) were brought up to date; the aggregator's wrapper declared the bulk

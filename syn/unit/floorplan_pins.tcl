@@ -1,5 +1,6 @@
 # Floorplan step of the unit flow (PRE_FLOORPLAN_TCL of syn/unit/config.mk): sizes the die
-# of a unit whose ports need more edge than the die that CORE_UTILIZATION gives.
+# of a unit whose ports need more edge than the die that CORE_UTILIZATION gives, and skips
+# the floorplan's timing repair for a unit with many RAM macros (end of this file).
 #
 # The pin placer puts pins on the routing tracks of IO_PLACER_H (left and right edges) and
 # IO_PLACER_V (top and bottom edges), by default at most one pin every second track. The
@@ -47,4 +48,17 @@ puts "floorplan_pins: $npins pins, cell area [format %.1f $area] um2, core side 
 if {$side_pins > $side_util} {
   set ::env(CORE_UTILIZATION) [format %.2f [expr {100.0 * $area / ($side_pins * $side_pins)}]]
   puts "floorplan_pins: pin-limited, core utilization set to $::env(CORE_UTILIZATION)"
+}
+
+# A unit with more RAM macros than ITA_GRID_MIN_MACROS (default 64, the macro array of
+# syn/unit/macro_grid.tcl) skips the floorplan's timing repair: before placement its nets to
+# the macro pins are unbuffered, with slews of several nanoseconds, and the repair (sizing,
+# pin swaps, no buffering) made no headway on them (chapter "Implementation"). A setup margin
+# far below any slack leaves repair_timing nothing to repair in this step only; placement,
+# clock-tree synthesis and global routing repair with the flow's settings.
+set nmacros [llength [find_macros]]
+set grid_min [expr {[info exists ::env(ITA_GRID_MIN_MACROS)] ? $::env(ITA_GRID_MIN_MACROS) : 64}]
+if {$nmacros > $grid_min} {
+  set ::env(SETUP_SLACK_MARGIN) -1000000
+  puts "floorplan_pins: $nmacros macros, the floorplan's timing repair is skipped"
 }
