@@ -531,6 +531,34 @@ The parser of Lab-min is the first unit laid out through ``make pnr`` to the tar
 chapter (every net routed, no router DRC violation, no negative setup or hold slack at either
 corner); total wire length 147,180 um, 42 percent utilization after routing.
 
+The control unit followed (``make pnr PNR_UNITS="ctl mcr rsv"`` on a copy of commit 424f10b;
+the control unit's RTL is unchanged in this release; 3 threads for the flow, beside the
+release's test run): 6,364 cells after synthesis (958.4 um2), detailed routing 17 minutes
+(1,694, 167, 91 and then 0 violations), and ``pnr_check`` passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check (``pnr_check.txt``)
+     - Result
+   * - router DRC violations
+     - 0
+   * - signal nets without a routed wire
+     - 0 of 6,695
+   * - setup, slow corner (WC)
+     - +467.9 ps
+   * - hold, slow corner
+     - +67.8 ps
+   * - setup, fast corner (BC)
+     - +541.0 ps
+   * - hold, fast corner
+     - +30.4 ps
+
+The worst setup path of the slow corner's report is in the path-delay group of the
+crossings: the control-clock reset input through the input buffer to the first flop of the
+table-access request's acknowledge synchronizer. The replicator and the resolver of that run
+had not finished when this chapter was written; they have no layout figure.
+
 
 Units alone, Edge-switch configuration (commit ec10f9a)
 --------------------------------------------------------

@@ -100,7 +100,9 @@ ped obs ctl` and the common cells) each unit against an independent model.
   per ingress port, per egress port and per MAC entry, copy-to-CPU, one written precedence of
   every combination (resolver chapter).
 - Buffer manager: realignment to cell boundaries, two single-port banks with per-bank free
-  lists, multicast frames written once with a reference count released in idle link-RAM
+  lists, each cell written in one bank access (one cell write and one cell read per cycle in
+  both configurations), a release queue of one entry per cell so that the join never waits
+  on it, multicast frames written once with a reference count released in idle link-RAM
   slots, aborts that release every cell and reference, dynamic per-queue admission
   thresholds (power-of-two fraction of the free buffer) with reserves and per-port limits for
   frames and every copy, fixed wait bounds of held writes and of the walker (asserted).
@@ -127,7 +129,9 @@ ped obs ctl` and the common cells) each unit against an independent model.
   one-shot or wrap, counter freeze through the snapshot, interrupt; 256 / 16 entries);
   packet tracer (a traced inject frame leaves one record per stage from the aggregator to the
   transmit side, with the stage's decision and where it was dropped; every multicast copy its
-  own; stop or wrap, lost records counted, interrupt when a trace completes).
+  own; every record of a cycle written in the next cycle, so none is lost for lack of room;
+  stop or wrap, records past the last slot counted in stop mode, interrupt when a trace
+  completes).
 - Control: AXI4-Lite slave with SLVERR on unmapped addresses and on table-access timeout,
   register file, indirect read and write of the units' tables with a 16-bit tag, interrupt
   status, mask and W1C with per-unit views of every unit with events and one level output,
@@ -150,7 +154,7 @@ targets are the requirements' figures.
 | parser and lookups one packet per cycle over at least 1,000 cycles | ingress FIFOs filled, then released | 3,200 consecutive cycles, 0 drops | `make test TB=top CFG=edge`, run `parser_burst` |
 | idle latency at most 40 cycles | last word at the parser input to first word into the egress FIFO, bridged and routed with edits (MAC rewrite, tag push, TTL and checksum) | bridged 64 B 36, 1,500 B 19; routed 64 B 36, 1,500 B 19 cycles (Lab-min 35, 19, 36, 20) | `make test TB=top`, run `idle_latency` |
 | 1-to-8 multicast of 256-byte frames at line rate, no ingress drop, every copy in order | port 0 at line rate, group of all eight ports | 2,000 frames: 0 ingress drops, 16,000 copies delivered in order, 0 lost | `make test TB=top CFG=edge`, run `mc_target` |
-| 7-to-1 incast of 1,500-byte frames: port 0 never idle while its queues hold data, no other port loses a frame | ports 1-7 to port 0 at line rate, port 0 to ports 1-7 | port 0 idle 0 cycles while its queues held data; 0 frames lost to ports 1-7 (120 frames per source); Lab-min (ports 1-3 at 3/5 of line rate, test plan): port 0 idle 0 cycles, 38 frames lost (known failure) | `make test TB=top`, run `incast` |
+| 7-to-1 incast of 1,500-byte frames: port 0 never idle while its queues hold data, no other port loses a frame | ports 1-7 to port 0 at line rate, port 0 to ports 1-7 | port 0 idle 0 cycles while its queues held data; 0 frames lost to ports 1-7 (120 frames per source); Lab-min (ports 1-3 at 3/5 of line rate, test plan): port 0 idle 0 cycles, 0 frames lost, parser input never held back | `make test TB=top`, run `incast` |
 | DWRR shares within 2 % of the weights over 20,000 mixed-size frames | eight queues of one port, distinct weights, all backlogged | largest relative share error 0.16 % (16 basis points); Lab-min, four queues: 0.01 % | `make test TB=top`, run `dwrr` |
 | the same in the scheduler alone | every port of the configuration, at least 20,107 frames per port | 1.70 % (Edge), 0.08 % (Lab-min) | `make test TB=sch`, run `dwrr` |
 | queue and port shapers within the scheduler chapter's 1 % tolerance | rates from 1 % to 50 % of 25G | at most 0.13 % | `make test TB=sch`, run `shaper` |
@@ -159,39 +163,54 @@ targets are the requirements' figures.
 | learning without stealing lookup slots | learn rate idle / with a lookup every cycle | 2.00 / 20.00 cycles per learn (chapter: at most 32) | `make test TB=em`, run `learn` |
 | buffer wait bounds under a stream of reads | longest held cell write | 31 cycles (chapter's bound 96) | `make test TB=bmqm`, run `bound` |
 | dispatcher at line rate | every MAC port with 64-byte frames, dispatcher bench | 4,000 beats in 4,000 tx_clk cycles on every port (3,999 in 3,999 on some) | `make test TB=ped CFG=edge`, run `linerate` |
+| buffer manager: one cell write and one cell read per cycle (architecture budget) | the largest frames written while the egress reads cells of the same bank in 55 % and 70 % of the cycles, 2,000-cycle windows | one core word taken per cycle at the input in every window, both configurations | `make test TB=bmqm`, run `rate` |
+| the join never waits on the release queue | half the buffer's cells held by live multicast frames whose unicast copies are not dequeued (Edge-switch 8,192, Lab-min 128), unicast frames behind | every frame handed over, the unicast frames decided (longest wait 294 cycles on Lab-min, 291 on the Edge-switch), every cell back | `make test TB=bmqm`, run `reserve` |
+| watermarks and latency histograms exact at the top level | congested random traffic, pause, incast, programmed bin edges, reads, read-and-clear and snapshots under traffic | every queue's watermark and every bin equal to the model's, computed from its own cycle counts of the queue manager's enqueues and dequeues, both configurations | `make test TB=top`, run `obs_exact` |
+| packet tracer without lost records | traced frames of the most copies (every port, mirror, CPU) back to back | every record equal to the model's, none lost, both configurations | `make test TB=top`, run `trace_copies` |
 | packet tracer and capture buffer against the model | traced frames of every kind; trigger conditions under random traffic | every record and every entry read back equal to the model's (Edge-switch capture: 1,232 entries) | `make test TB=top`, runs `trace`, `capture` |
 | deliberate test bugs caught | thirty one-line faults drawn once from the units' RTL | 25 caught by their tests; 5 survive, each equivalent by reasoning, 2 of them waived (the requirements' limit) | `make mutants` (after `make test`) |
 | line and branch coverage of the RTL at least 90 % | Lab-min subset: top-level runs, parser and control benches | lines 96.3 %, branches 92.2 % over the RTL; below 90 % in five units (verification chapter) | `make test COV=1` and `make coverage` on the subset |
 | parser at 625 MHz, ASAP7 slow corner | setup slack of the parser alone | +107.5 ps after placement | `make synth-unit UNIT=prs UNIT_STEP=place` |
-| Lab-min synthesis | whole design, slow corner, 625 MHz | 483,813 cells; worst slack +229.2 ps (units as they stood partway through this release's work; not rerun on the final RTL) | `make synth-lab`, `make synth-lab-sta` |
-| Lab-min parser layout | setup and hold at the slow and fast corners | +193.6 ps setup, +40.2 ps hold after global routing; detailed routing stopped unfinished (second run: 4,950 violations at 60 % of its second pass) | `make pnr PNR_UNITS=prs` |
+| Lab-min units at most 40,000 cells after synthesis (the size aimed at for the unit-by-unit layout) | each unit alone, the RTL of this release | aggregator 39,478, editor and dispatcher 39,695, buffer manager 37,815 (within the aim); exact match 49,866, observability 196,518 (missed) | `make synth-unit UNIT=<unit> UNIT_STEP=synth ITA_CFG=lab` |
+| Lab-min synthesis | 483,813 cells; worst slack +229.2 ps (units as they stood partway through this release's work; not rerun on the final RTL) | `make synth-lab`, `make synth-lab-sta` |
+| Lab-min parser layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the parser alone through detailed routing and the final report, 625 MHz | 0 violations, 32,344 nets routed; setup +231.3 ps (slow), +755.1 ps (fast); hold +89.5 ps (slow), +39.4 ps (fast) | `make pnr PNR_UNITS=prs` |
+| the same for the control unit | core clock 625 MHz, control clock 200 MHz | 0 violations, 6,695 nets routed; setup +467.9 ps (slow), +541.0 ps (fast); hold +67.8 ps (slow), +30.4 ps (fast) | `make pnr PNR_UNITS=ctl` |
 
 ## Known issues
 
 Not met or not built in this release:
 
-- Lab-min, buffer manager (defect): the second to fourth word of a cell must be written to
-  the cell's bank and a cell read of that bank goes first, so under egress load the writer
-  takes fewer than one word per cycle, below the architecture's one cell write and one cell
-  read per cycle; the ingress then overflows (run `incast` of Lab-min). The buffer manager
-  chapter gives the planned fix. The Edge-switch, where a cell is one core word, is not
-  affected.
-- Buffer manager: more live multicast frames than the release reserve (Edge-switch 1,024,
-  Lab-min 64) make the join wait, so a port that holds many copies holds up the input of
-  every port (run `route_change` of the Edge-switch: copies queued for the CPU port).
-- Layout: the second run of `make pnr PNR_UNITS=prs` (Lab-min parser) passed global routing
-  and pin access and was stopped in detailed routing (9,566 violations after its first pass,
-  4,950 at 60 percent of the second), so the parser has no router DRC or sign-off figure; its
-  best figures are those of global routing (setup +193.6 ps, hold +40.2 ps). The other units
-  are not laid out. `make synth` of the Edge-switch has not reached its timing step (stopped
-  in the ABC mapping of the buffer manager); the Edge-switch units other than the parser are
-  not placed at 625 MHz.
-- Lab-min sizes after synthesis (`make synth-unit UNIT=<u> UNIT_STEP=synth ITA_CFG=lab`)
-  against the 40,000 cells per unit that the unit-by-unit layout aims at: observability
-  117,180 before the capture buffer and the tracer were added (with them: not measured),
-  editor and dispatcher 74,956, exact match 59,495, aggregator 41,354 (39,914 before its trace
-  tap); the implementation chapter lists the contributors. The capture buffer, the tracer and
-  the dispatcher's transmit trace table are not synthesized or timed.
+- Edge-switch run `route_change`: its routed traffic offers ports 2 to 4 and the CPU port
+  more than they transmit for longer than the buffer holds, and it programs no admission
+  thresholds, so the buffer is exhausted and the frames written after that are dropped
+  (`DROP_BUF_EXHAUSTED`, 9,298 frames), which the model does not time; the frames the
+  scoreboard misses equal the exhaustion drops the switch counted, and every cell is free at
+  the end. With admission thresholds off (their reset state) live multicast frames are bounded
+  only by the buffer, so a slow port can take all of it.
+- Layout: of the Lab-min units the parser and the control unit are laid out (`make pnr
+  PNR_UNITS=prs` and `PNR_UNITS=ctl` pass); `make pnr` of all twelve units does not yet pass, and the gate-level test of the synthesized
+  Lab-min netlist (one top-level test, reset from X in Icarus) was not run.
+- Edge-switch timing: `make synth` has no timing step (two attempts: the first stopped while
+  reading the netlist after 2 hours 42 minutes of synthesis, the second in the ABC mapping of
+  the buffer manager). Of the units alone at 625 MHz the parser meets it after placement; the
+  action resolver misses it by 58 ps after placement (the write-mask fan-out of its packed
+  register-file tiles); the queue manager (704 macros) was stopped in placement (its
+  descriptor RAM needs registered fan-out and a pipelined read, which lengthen the dequeue
+  latency; not in this revision); the buffer manager and the exact-match engine are
+  synthesized only (the exact-match way RAMs use 76 of the 128 bits of their tiles' rows and
+  have no registered address fan-out); the other units are not placed.
+- Edge-switch dispatcher: its egress FIFOs (18,810 flip-flops) stay in flops, where the RAM map
+  finds register-file tiles about 2.7 times larger.
+- Lab-min sizes after synthesis (`make synth-unit UNIT=<u> UNIT_STEP=synth ITA_CFG=lab`, RTL
+  of this release) against the 40,000 cells per unit that the unit-by-unit layout aims at:
+  observability 196,518 (the twelve counter banks with their pipelines, the small counter,
+  snapshot and deferred-event arrays in flops, and the packet tracer's record RAM: sixteen
+  banks of four words in flops, which the lossless write of every record of a cycle needs),
+  exact match 49,866 (the sixteen way-RAM read ports of the two lookups in flops: register-file
+  tiles are larger with their placement halo); the aggregator (39,478), the editor and
+  dispatcher (39,695) and the buffer manager (37,815) are within it with small margins. The
+  implementation chapter lists the contributors. None of these units is timed after its
+  changes.
 - Coverage: `make coverage` measures the RTL's line and branch coverage but is not in CI: a
   bench built with line coverage takes about 30 minutes to compile (Lab-min top level), and on
   the subset measured (Lab-min top-level runs and the parser and control benches) the
@@ -206,19 +225,15 @@ Not met or not built in this release:
   and m28: reset values of the counter banks and the snapshot copy that the init sweep after
   every reset overwrites; m18: the next-cell valid of a read context, always 0 at a frame's
   final read); two are waived, the requirements' limit, and the other three are neither
-  proved equivalent by eqy nor caught by a new test.
+  proved equivalent by eqy nor caught by a new test. The table has not been run as a whole since this
+  release's changes to the buffer manager, the editor, the observability unit, the exact-match
+  engine and the aggregator: every row still applies to the RTL, and m10, whose statement was
+  rewritten, was run on its new statement and is caught by its test.
 - A frame aborted at ingress by a reset of its port's receive clock is counted as a MAC error.
 
 Failing runs kept in the suite (`dv/known_failures.txt`, a line and a reason each):
 
-- `top/lab/incast`: 38 of port 0's frames to ports 1-3 lost to ingress overflow: the Lab-min
-  cell write defect above.
-- `top/edge/route_change`: ingress overflow from about core cycle 142,000: the release
-  reserve above (no result credit is lost: parser, resolver and buffer-manager counts agree
-  in every cycle).
-- `ped/lab/reset`: a trap-stream frame taken just as its clock's reset began has no transmit
-  event and is counted as a port-reset abort (26 abort events for 25 frames lost); the
-  editor chapter lists this limit of the record crossing.
+- `top/edge/route_change`: the buffer exhaustion its load causes (above).
 
 Limitations and weaknesses:
 
@@ -230,17 +245,23 @@ Limitations and weaknesses:
   copies pass. On the CPU port it uses the queue of each dequeue (exact); a CPU-port frame
   cut by a reset of its domain after its dequeue leaves a stale note that can misdirect a
   later copy of the same frame.
-- CI takes longer than its ten-minute aim: `.ci/run` took 52 minutes on the 8-core machine
-  while other builds ran beside it; the Edge-switch runs `capture` (about 18 minutes) and
-  `dwrr` (about 14 minutes) are the longest, and the top-level builds take several minutes
-  each.
-- Packet tracer: a record that finds its stage FIFO full is lost and counted in LOST_BUSY
-  (no bound rules it out for every traffic: a traced frame may have many copies); the
-  prefix-engine record holds no key; the transmit trace table is sized for the shortest
-  frames and its bound is asserted in simulation, not counted in the device.
-- Capture buffer: on Lab-min a matching frame can find no spare record slot when many
-  matching frames wait for their join (counted in NOREC_SLOT); the drop-reason trigger sees
-  only the drops decided at the buffer manager's join (admission drops match DROP_NONE).
+- CI takes longer than the requirements' half-hour aim: `.ci/run` took 37 minutes on a clean
+  clone with an empty HOME on the 8-core machine while layout runs went on beside it (326 test
+  runs, one a known failure); the Edge-switch top-level runs `capture`, `dwrr` and `obs_exact`
+  (about 9 minutes) are the longest, and the top-level builds take several minutes each.
+- Packet tracer: no record is lost for lack of room (LOST_BUSY always 0) and no traced frame is
+  held; the prefix-engine record holds no key; the transmit trace table is sized for the
+  shortest frames and its bound is asserted in simulation, not counted in the device. The
+  top-level checks cannot tell apart the editor and transmit records of two copies of one
+  frame to one port (they carry no queue) and leave those out of the per-copy checks.
+- Capture buffer: the drop-reason trigger sees only the drops decided at the buffer manager's
+  join (admission drops match DROP_NONE).
+- Watermarks and histograms at the top level (`obs_exact`): the buffer-wide watermark is
+  exact only in the phase with every frame held (bounds elsewhere); deliberate faults of one
+  cycle in the model's enqueue count and in the snapshot's cut of the bins were not found by
+  the run, so those two cycle offsets rest on the chapter text.
+- Lab-min buffer RAMs: the release queue of one entry per cell and the write-collect registers
+  add about 3,600 bits and 384 flip-flops to Lab-min's buffer manager.
 - Frames lost to a port-clock reset are counted with 0 bytes, and a frame the MAC finished
   less than about five core cycles before such a reset is counted as aborted.
 - The counter banks read the snapshot RAM one stage later than before this release; a
@@ -265,3 +286,6 @@ Limitations and weaknesses:
   not filtered before the learn queue; age-outs are not queued for the CPU in notify mode.
 - The table-access front end (capture of an owned request, wait counter, claim, response) is
   written again in every unit instead of one common cell.
+- Module size: `ita_bm.sv` has 819 lines of code (ports, declarations, instances and
+  assertions included), past the coding standard's split at about 600 lines of logic; it is
+  not split in this release.
