@@ -556,8 +556,17 @@ release's test run): 6,364 cells after synthesis (958.4 um2), detailed routing 1
 
 The worst setup path of the slow corner's report is in the path-delay group of the
 crossings: the control-clock reset input through the input buffer to the first flop of the
-table-access request's acknowledge synchronizer. The replicator and the resolver of that run
-had not finished when this chapter was written; they have no layout figure.
+table-access request's acknowledge synchronizer.
+
+The multicast replicator (the same run; 8,919 cells after synthesis, one register-file
+macro) went through detailed routing (13 minutes; 1,635, 88, 31 and then 0 violations) and
+stopped in the final stream-out: the platform's register-file macros have no GDS, and the
+platform's setting lets only its RAM macros be empty cells. ``syn/unit/config.mk`` now lets
+both kinds be empty (``GDS_ALLOW_EMPTY``); with that, ``make pnr PNR_UNITS=mcr`` finished the
+same work folder (stream-out, final report, check) and passed: 0 router DRC violations, 0 of
+9,752 signal nets without a wire, setup +609.4 ps (slow) and +1,016.9 ps (fast), hold
++87.8 ps (slow) and +19.1 ps (fast). The resolver of that run was not started (the loop stops
+at a failing unit), so it has no layout figure.
 
 
 Units alone, Edge-switch configuration (commit ec10f9a)

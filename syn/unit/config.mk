@@ -39,6 +39,9 @@ ITA_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
   fakeram7_128x64 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(ITA_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(ITA_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+# The platform has no GDS for its RAM and register-file macros: the final stream-out keeps
+# both kinds as empty cells (the platform's own setting covers the RAM macros only).
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
 # Slow corner for setup timing; the fast corner is read too.
 export CORNER = WC

@@ -175,6 +175,7 @@ targets are the requirements' figures.
 | Lab-min synthesis | 483,813 cells; worst slack +229.2 ps (units as they stood partway through this release's work; not rerun on the final RTL) | `make synth-lab`, `make synth-lab-sta` |
 | Lab-min parser layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the parser alone through detailed routing and the final report, 625 MHz | 0 violations, 32,344 nets routed; setup +231.3 ps (slow), +755.1 ps (fast); hold +89.5 ps (slow), +39.4 ps (fast) | `make pnr PNR_UNITS=prs` |
 | the same for the control unit | core clock 625 MHz, control clock 200 MHz | 0 violations, 6,695 nets routed; setup +467.9 ps (slow), +541.0 ps (fast); hold +67.8 ps (slow), +30.4 ps (fast) | `make pnr PNR_UNITS=ctl` |
+| the same for the multicast replicator | 625 MHz, one register-file macro | 0 violations, 9,752 nets routed; setup +609.4 ps (slow), +1,016.9 ps (fast); hold +87.8 ps (slow), +19.1 ps (fast) | `make pnr PNR_UNITS=mcr` |
 
 ## Known issues
 
@@ -187,8 +188,8 @@ Not met or not built in this release:
   scoreboard misses equal the exhaustion drops the switch counted, and every cell is free at
   the end. With admission thresholds off (their reset state) live multicast frames are bounded
   only by the buffer, so a slow port can take all of it.
-- Layout: of the Lab-min units the parser and the control unit are laid out (`make pnr
-  PNR_UNITS=prs` and `PNR_UNITS=ctl` pass); `make pnr` of all twelve units does not yet pass, and the gate-level test of the synthesized
+- Layout: of the Lab-min units the parser, the control unit and the multicast replicator are
+  laid out (`make pnr PNR_UNITS=prs`, `ctl` and `mcr` pass); `make pnr` of all twelve units does not yet pass, and the gate-level test of the synthesized
   Lab-min netlist (one top-level test, reset from X in Icarus) was not run.
 - Edge-switch timing: `make synth` has no timing step (two attempts: the first stopped while
   reading the netlist after 2 hours 42 minutes of synthesis, the second in the ABC mapping of
