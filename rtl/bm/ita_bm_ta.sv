@@ -16,7 +16,7 @@
 // (o_hold_cell, o_hold_link; ita_bm_hold): the editor then leaves out one read, and the slot
 // comes one (link read) or two (cell access) cycles after the hold. An index out of range or
 // a write to TBL_BM_STATUS answers with err = 1.
-// Latency: response two cycles after the access is served.
+// Latency: response two cycles after the access is served (ita_ta_front).
 module ita_bm_ta
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -61,7 +61,6 @@ module ita_bm_ta
   localparam int unsigned BIW = bidx_w(CFG);
   localparam int unsigned NSUB = nsub(CFG);
   localparam int unsigned SW = $clog2(NSUB);
-  localparam int unsigned WCW = $clog2(BM_TA_WAIT + 1);
 
   // The index has two quarter bits: four 128-bit RAMs per bank.
   if (!cfg_check(CFG) || (NSUB != 4) || (NSUB * BM_QUARTER_W != CELL_B * 8)) begin : g_cfg_error
@@ -75,14 +74,26 @@ module ita_bm_ta
     SRC_STAT = 2'd3
   } ta_src_e;
 
-  // Pending request
+  // Captured request: table, index and write data (ita_ta_front holds it pending)
+  typedef struct packed {
+    logic                    is_cell;
+    logic                    is_link;
+    logic [TA_INDEX_W-1:0]   index;
+    logic [BM_QUARTER_W-1:0] wdata;
+  } cap_t;
+
+  // Read-select fields kept from the serve cycle
+  typedef struct packed {
+    ta_src_e       src;
+    logic          bank;
+    logic [1:0]    quarter;
+    bm_ta_status_t stat;
+  } s1_t;
+
+  cap_t                       req_cap;
+  cap_t                       req_r;
   logic                       pend_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The stored request's vld (the pending flag is kept apart) and clr (no table of the buffer
-  // manager clears on read) are not used.
-  ta_req_t                    req_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic    [         WCW-1:0] wait_r;
+  logic                       req_wr;
   logic                       own;
   logic                       is_cell;
   logic                       is_link;
@@ -93,24 +104,74 @@ module ita_bm_ta
   logic    [         CPW-1:0] link_idx;
   logic                       serve;
   ta_src_e                    src;
-  // Response pipeline
-  logic                       a1_vld_r;
-  logic    [    TA_TAG_W-1:0] a1_tag_r;
-  logic                       a1_err_r;
-  ta_src_e                    a1_src_r;
-  logic                       a1_bank_r;
-  logic    [             1:0] a1_quarter_r;
-  logic    [   TA_DATA_W-1:0] a1_stat_r;
-  ta_rsp_t                    rsp_r;
+  s1_t                        s1_in;
+  s1_t                        a1;
+  logic    [   TA_DATA_W-1:0] a1_rdata;
+  logic                       rsp_vld;
+  logic    [    TA_TAG_W-1:0] rsp_tag;
+  logic                       rsp_err;
+  logic    [   TA_DATA_W-1:0] rsp_rdata;
   logic    [BM_QUARTER_W-1:0] cell_q;
 
   assign own = i_ta_req.vld && ((i_ta_req.table_id == TBL_BM_CELL) ||
       (i_ta_req.table_id == TBL_BM_LINK) || (i_ta_req.table_id == TBL_BM_STATUS));
 
-  assign is_cell = (req_r.table_id == TBL_BM_CELL);
-  assign is_link = (req_r.table_id == TBL_BM_LINK);
+  assign req_cap = '{
+          is_cell: (i_ta_req.table_id == TBL_BM_CELL),
+          is_link: (i_ta_req.table_id == TBL_BM_LINK),
+          index: i_ta_req.index,
+          wdata: i_ta_req.wdata[BM_QUARTER_W-1:0]
+      };
+
+  // Front end: capture, pending flag, claim from BM_TA_WAIT cycles after the capture
+  // (urgent), response two cycles after the access is served
+  ita_ta_front #(
+      .TGW  (TA_TAG_W),
+      .FW   ($bits(cap_t)),
+      .SW   ($bits(s1_t)),
+      .RW   (TA_DATA_W),
+      .CLAIM(ita_common_pkg::CLAIM_LEVEL),
+      .WAIT (BM_TA_WAIT)
+  ) u_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_own         (own),
+      .i_tag         (i_ta_req.tag),
+      .i_wr          (i_ta_req.wr),
+      .i_fields      (req_cap),
+      .i_direct      (1'b0),
+      .i_direct_err  (1'b0),
+      .i_direct_rdata('0),
+      .o_pend        (pend_r),
+      .o_wr          (req_wr),
+      .o_fields      (req_r),
+      .i_active      (1'b1),
+      .i_serve       (serve),
+      .i_err         (bad),
+      .i_s1_fields   (s1_in),
+      .o_s1_fields   (a1),
+      .i_rdata       (a1_rdata),
+      .o_claim       (urgent),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The wait count is the front end's own (the wait bounds are asserted by ita_bm).
+      .o_wait        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_rsp_vld     (rsp_vld),
+      .o_rsp_tag     (rsp_tag),
+      .o_rsp_err     (rsp_err),
+      .o_rsp_rdata   (rsp_rdata)
+  );
+
+  assign o_ta_rsp = '{vld: rsp_vld, tag: rsp_tag, err: rsp_err, rdata: rsp_rdata};
+
+  // No table of the buffer manager clears on read.
+  logic unused_clr;
+  assign unused_clr = i_ta_req.clr;
+
+  assign is_cell  = req_r.is_cell;
+  assign is_link  = req_r.is_link;
   assign cur_cell = req_r.index[2+:CPW];
-  assign quarter = req_r.index[1:0];
+  assign quarter  = req_r.index[1:0];
   assign link_idx = req_r.index[CPW-1:0];
 
   always_comb begin
@@ -120,35 +181,33 @@ module ita_bm_ta
     end else if (is_link) begin
       bad = (req_r.index >> CPW) != '0;
     end else begin
-      bad = (req_r.index != '0) || req_r.wr;
+      bad = (req_r.index != '0) || req_wr;
     end
   end
-
-  assign urgent       = (32'(wait_r) >= BM_TA_WAIT);
 
   // Cell access
   assign o_t_req      = pend_r && is_cell && !bad;
   assign o_t_bank     = cur_cell[CPW-1];
   assign o_t_urgent   = urgent;
-  assign o_t_we       = req_r.wr;
-  assign o_t_wdata    = req_r.wdata[BM_QUARTER_W-1:0];
+  assign o_t_we       = req_wr;
+  assign o_t_wdata    = req_r.wdata;
   // One cell per address: the quarter selects the RAM of the bank.
   assign o_t_addr     = cur_cell[BIW-1:0];
   assign o_t_sub      = SW'(quarter);
 
   // Link access
-  assign o_l_re       = pend_r && is_link && !bad && !req_r.wr && i_l_rd_free;
+  assign o_l_re       = pend_r && is_link && !bad && !req_wr && i_l_rd_free;
   assign o_l_raddr    = link_idx;
-  assign o_l_we       = pend_r && is_link && !bad && req_r.wr && (i_l_wr_free || urgent);
+  assign o_l_we       = pend_r && is_link && !bad && req_wr && (i_l_wr_free || urgent);
   assign o_l_waddr    = link_idx;
   assign o_l_wdata    = req_r.wdata[CPW-1:0];
-  assign o_stall      = pend_r && is_link && !bad && req_r.wr && urgent;
+  assign o_stall      = pend_r && is_link && !bad && req_wr && urgent;
 
   // A claiming cell access is refused only by the queued read on its bank (the arbiter puts
   // it before everything else), a claiming link read only by a cell read request.
   assign o_hold_cell  = o_t_req && urgent && !i_t_go;
-  assign o_hold_link  = pend_r && is_link && !bad && !req_r.wr && urgent && !i_l_rd_free;
-  assign o_link_claim = pend_r && is_link && !bad && !req_r.wr && urgent;
+  assign o_hold_link  = pend_r && is_link && !bad && !req_wr && urgent && !i_l_rd_free;
+  assign o_link_claim = pend_r && is_link && !bad && !req_wr && urgent;
 
   always_comb begin
     serve = 1'b0;
@@ -158,10 +217,10 @@ module ita_bm_ta
         serve = 1'b1;
       end else if (is_cell) begin
         serve = i_t_go;
-        src   = req_r.wr ? SRC_NONE : SRC_CELL;
+        src   = req_wr ? SRC_NONE : SRC_CELL;
       end else if (is_link) begin
         serve = o_l_re || o_l_we;
-        src   = req_r.wr ? SRC_NONE : SRC_LINK;
+        src   = req_wr ? SRC_NONE : SRC_LINK;
       end else begin
         serve = 1'b1;
         src   = SRC_STAT;
@@ -169,63 +228,27 @@ module ita_bm_ta
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_r   <= 1'b0;
-      wait_r   <= '0;
-      a1_vld_r <= 1'b0;
-      rsp_r    <= '0;
-    end else begin
-      if (own) begin
-        pend_r <= 1'b1;
-        wait_r <= '0;
-      end else if (serve) begin
-        pend_r <= 1'b0;
-      end else if (pend_r && !urgent) begin
-        wait_r <= wait_r + 1'b1;
-      end
-      a1_vld_r <= serve;
-      // The bus is the OR of every unit's response: all zero between responses.
-      rsp_r    <= '0;
-      if (a1_vld_r) begin
-        rsp_r.vld <= 1'b1;
-        rsp_r.tag <= a1_tag_r;
-        rsp_r.err <= a1_err_r;
-        case (a1_src_r)
-          SRC_CELL: rsp_r.rdata <= TA_DATA_W'(cell_q);
-          SRC_LINK: rsp_r.rdata <= TA_DATA_W'(i_link_rdata);
-          SRC_STAT: rsp_r.rdata <= a1_stat_r;
-          default:  rsp_r.rdata <= '0;
-        endcase
-      end
-    end
-  end
+  assign s1_in = '{src: src, bank: cur_cell[CPW-1], quarter: quarter, stat: i_status};
 
-  always_ff @(posedge i_clk) begin
-    if (own) begin
-      req_r <= i_ta_req;
-    end
-    if (serve) begin
-      a1_tag_r     <= req_r.tag;
-      a1_err_r     <= bad;
-      a1_src_r     <= bad ? SRC_NONE : src;
-      a1_bank_r    <= cur_cell[CPW-1];
-      a1_quarter_r <= quarter;
-      a1_stat_r    <= TA_DATA_W'(i_status);
-    end
+  // Read data in the cycle after the access is served (a write or an error answers zero)
+  always_comb begin
+    case (a1.src)
+      SRC_CELL: a1_rdata = TA_DATA_W'(cell_q);
+      SRC_LINK: a1_rdata = TA_DATA_W'(i_link_rdata);
+      SRC_STAT: a1_rdata = TA_DATA_W'(a1.stat);
+      default:  a1_rdata = '0;
+    endcase
   end
 
   // The 128-bit quarter of the bank row read in the previous cycle.
   always_comb begin
-    cell_q = i_bank_rdata[a1_bank_r][BM_QUARTER_W-1:0];
+    cell_q = i_bank_rdata[a1.bank][BM_QUARTER_W-1:0];
     for (int s = 1; s < NSUB; s++) begin
-      if (32'(a1_quarter_r) == s) begin
-        cell_q = i_bank_rdata[a1_bank_r][s*BM_QUARTER_W+:BM_QUARTER_W];
+      if (32'(a1.quarter) == s) begin
+        cell_q = i_bank_rdata[a1.bank][s*BM_QUARTER_W+:BM_QUARTER_W];
       end
     end
   end
-
-  assign o_ta_rsp = rsp_r;
 
   // ---------------------------------------------------------------------------------------
   // Assertions

@@ -11,3 +11,4 @@ ita_skid_buf.sv
 ita_rr_arb.sv
 ita_credit_cnt.sv
 ita_ram_fifo.sv
+ita_ta_front.sv

@@ -1,4 +1,4 @@
-// ita_common_pkg: constants shared by the common cells (technology wrappers).
+// ita_common_pkg: constants shared by the common cells (technology wrappers, table access).
 //
 // The cells are configuration independent and do not import the switch packages, so that
 // they build and are tested alone.
@@ -10,5 +10,11 @@ package ita_common_pkg;
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
   /* verilator lint_on UNUSEDPARAM */
+
+  // Slot claim of a table-access front end (ita_ta_front): none; a one-cycle claim every
+  // WAIT cycles of waiting; a claim held from WAIT cycles after the capture until served.
+  localparam int unsigned CLAIM_NONE = 0;
+  localparam int unsigned CLAIM_PULSE = 1;
+  localparam int unsigned CLAIM_LEVEL = 2;
 
 endpackage : ita_common_pkg

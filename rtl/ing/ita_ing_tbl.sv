@@ -51,20 +51,47 @@ module ita_ing_tbl
     end
   end
 
-  ta_rsp_t rsp_r;
+  // Front end (ita_ta_front): every owned request is answered in the next cycle.
+  logic                 rsp_vld;
+  logic [ TA_TAG_W-1:0] rsp_tag;
+  logic                 rsp_err;
+  logic [TA_DATA_W-1:0] rsp_rdata;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r <= '0;
-    end else begin
-      rsp_r.vld   <= own;
-      rsp_r.tag   <= own ? i_ta_req.tag : '0;
-      rsp_r.err   <= own & (i_ta_req.wr | ~idx_ok);
-      rsp_r.rdata <= (own && !i_ta_req.wr && idx_ok) ? TA_DATA_W'(rd) : '0;
-    end
-  end
+  ita_ta_front #(
+      .TGW   (TA_TAG_W),
+      .RW    (TA_DATA_W),
+      .DIRECT(1'b1)
+  ) u_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_own         (own),
+      .i_tag         (i_ta_req.tag),
+      .i_wr          (i_ta_req.wr),
+      .i_fields      (1'b0),
+      .i_direct      (1'b1),
+      .i_direct_err  (i_ta_req.wr || !idx_ok),
+      .i_direct_rdata(TA_DATA_W'(rd)),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Nothing waits: no pending access, no claim.
+      .o_pend        (),
+      .o_wr          (),
+      .o_fields      (),
+      .i_active      (1'b0),
+      .i_serve       (1'b0),
+      .i_err         (1'b0),
+      .i_s1_fields   (1'b0),
+      .o_s1_fields   (),
+      .i_rdata       ('0),
+      .o_claim       (),
+      .o_wait        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_rsp_vld     (rsp_vld),
+      .o_rsp_tag     (rsp_tag),
+      .o_rsp_err     (rsp_err),
+      .o_rsp_rdata   (rsp_rdata)
+  );
 
-  assign o_ta_rsp = rsp_r;
+  assign o_ta_rsp = '{vld: rsp_vld, tag: rsp_tag, err: rsp_err, rdata: rsp_rdata};
 
   a_rsp_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ta_rsp.vld |-> $past(own))

@@ -10,7 +10,7 @@
 // one lookup slot idle, which reaches level k k cycles later. Nothing is served before the
 // init sweep ends. A new request replaces one still waiting (the control unit has given that
 // one up after its timeout and ignores its late answer).
-// Latency: the response two cycles after the access is served.
+// Latency: the response two cycles after the access is served (ita_ta_front).
 // Handshakes: request and response are one-cycle pulses; o_node_go, o_root_we one-cycle.
 module ita_lpm_ta
   import ita_cfg_pkg::*;
@@ -45,8 +45,6 @@ module ita_lpm_ta
     input  logic          [            15:0] i_wr_count,
     output logic                             o_wr_pending
 );
-
-  localparam int unsigned CNT_W = $clog2(TA_CLAIM_WAIT);
 
   typedef enum logic [1:0] {
     SEL_NODE   = 2'd0,
@@ -122,130 +120,130 @@ module ita_lpm_ta
     end
   end
 
-  logic                            ta_vld_r;
-  logic          [   TA_TAG_W-1:0] ta_tag_r;
-  logic                            ta_wr_r;
-  logic                            ta_err_r;
-  sel_e                            ta_sel_r;
-  logic          [LPM_LEVEL_W-1:0] ta_level_r;
-  logic          [         AW-1:0] ta_addr_r;
-  lpm_ta_entry_t                   ta_wdata_r;
+  // -----------------------------------------------------------------------------------------
+  // Front end (ita_ta_front): capture, pending access, slot claim after TA_CLAIM_WAIT cycles
+  // of waiting (one cycle, again every TA_CLAIM_WAIT cycles), response two cycles after the
+  // access is served
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    sel_e                   sel;
+    logic                   err;
+    logic [LPM_LEVEL_W-1:0] level;
+    logic [AW-1:0]          addr;
+    lpm_ta_entry_t          wdata;
+  } cap_t;
 
-  always_ff @(posedge i_clk) begin
-    if (own) begin
-      ta_tag_r   <= i_ta_req.tag;
-      ta_wr_r    <= i_ta_req.wr;
-      ta_err_r   <= req_err;
-      ta_sel_r   <= req_sel;
-      ta_level_r <= req_level;
-      ta_addr_r  <= i_ta_req.index[AW-1:0];
-      ta_wdata_r <= req_entry;
-    end
-  end
+  typedef struct packed {
+    sel_e                   sel;
+    logic [LPM_LEVEL_W-1:0] level;
+    logic [LPM_STRIDE-1:0]  idx;    // root family or status index
+  } s1_t;
+
+  cap_t                 req_cap;
+  cap_t                 ta;
+  logic                 ta_vld;
+  logic                 ta_wr;
+  logic                 ta_node;
+  logic                 ta_serve;
+  s1_t                  s1_in;
+  s1_t                  p1;
+  logic [TA_DATA_W-1:0] p1_rdata;
+  logic                 rsp_vld;
+  logic [ TA_TAG_W-1:0] rsp_tag;
+  logic                 rsp_err;
+  logic [TA_DATA_W-1:0] rsp_rdata;
+
+  assign req_cap = '{
+          sel: req_sel,
+          err: req_err,
+          level: req_level,
+          addr: i_ta_req.index[AW-1:0],
+          wdata: req_entry
+      };
+
+  assign s1_in = '{sel: ta.sel, level: ta.level, idx: ta.addr[LPM_STRIDE-1:0]};
+
+  ita_ta_front #(
+      .TGW  (TA_TAG_W),
+      .FW   ($bits(cap_t)),
+      .SW   ($bits(s1_t)),
+      .RW   (TA_DATA_W),
+      .CLAIM(ita_common_pkg::CLAIM_PULSE),
+      .WAIT (TA_CLAIM_WAIT)
+  ) u_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_own         (own),
+      .i_tag         (i_ta_req.tag),
+      .i_wr          (i_ta_req.wr),
+      .i_fields      (req_cap),
+      .i_direct      (1'b0),
+      .i_direct_err  (1'b0),
+      .i_direct_rdata('0),
+      .o_pend        (ta_vld),
+      .o_wr          (ta_wr),
+      .o_fields      (ta),
+      .i_active      (i_init_done),
+      .i_serve       (ta_serve),
+      .i_err         (ta.err),
+      .i_s1_fields   (s1_in),
+      .o_s1_fields   (p1),
+      .i_rdata       (p1_rdata),
+      .o_claim       (o_ta_stall),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The wait count is the front end's own (no bound checked here).
+      .o_wait        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_rsp_vld     (rsp_vld),
+      .o_rsp_tag     (rsp_tag),
+      .o_rsp_err     (rsp_err),
+      .o_rsp_rdata   (rsp_rdata)
+  );
+
+  assign o_ta_rsp = '{vld: rsp_vld, tag: rsp_tag, err: rsp_err, rdata: rsp_rdata};
 
   // -----------------------------------------------------------------------------------------
   // Service
   // -----------------------------------------------------------------------------------------
-  logic ta_node;
-  logic ta_serve;
-
-  assign ta_node = ta_vld_r && i_init_done && !ta_err_r && ta_sel_r == SEL_NODE;
+  assign ta_node  = ta_vld && i_init_done && !ta.err && ta.sel == SEL_NODE;
 
   always_comb begin
     o_node_go = '0;
     for (int unsigned k = 0; k < LPM_LEVELS; k++) begin
-      o_node_go[k] = ta_node && (32'(ta_level_r) == k) && i_level_idle[k];
+      o_node_go[k] = ta_node && (32'(ta.level) == k) && i_level_idle[k];
     end
-    ta_serve = ta_vld_r && i_init_done && (ta_err_r || ta_sel_r != SEL_NODE || (|o_node_go));
+    ta_serve = ta_vld && i_init_done && (ta.err || ta.sel != SEL_NODE || (|o_node_go));
   end
 
-  assign o_node_we    = ta_wr_r;
-  assign o_node_addr  = ta_addr_r;
-  assign o_node_wdata = ta_wdata_r;
-  assign o_root_we    = ta_serve && ta_sel_r == SEL_ROOT && ta_wr_r && !ta_err_r;
-  assign o_root_idx   = ta_addr_r[1:0];
-  assign o_root_wdata = ta_wdata_r;
-  assign o_wr_pending = ta_vld_r && ta_wr_r && !ta_err_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ta_vld_r <= 1'b0;
-    end else begin
-      ta_vld_r <= own || (ta_vld_r && !ta_serve);
-    end
-  end
-
-  // Slot claim after TA_CLAIM_WAIT cycles of waiting.
-  logic             waiting;
-  logic [CNT_W-1:0] wait_cnt_r;
-  logic             stall_r;
-
-  assign waiting = ta_vld_r && i_init_done && !ta_serve;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wait_cnt_r <= '0;
-      stall_r    <= 1'b0;
-    end else begin
-      wait_cnt_r <= waiting ? wait_cnt_r + CNT_W'(1) : '0;
-      stall_r    <= waiting && (wait_cnt_r == CNT_W'(TA_CLAIM_WAIT - 1));
-    end
-  end
-
-  assign o_ta_stall = stall_r;
+  assign o_node_we    = ta_wr;
+  assign o_node_addr  = ta.addr;
+  assign o_node_wdata = ta.wdata;
+  assign o_root_we    = ta_serve && ta.sel == SEL_ROOT && ta_wr && !ta.err;
+  assign o_root_idx   = ta.addr[1:0];
+  assign o_root_wdata = ta.wdata;
+  assign o_wr_pending = ta_vld && ta_wr && !ta.err;
 
   // -----------------------------------------------------------------------------------------
-  // Response: stage 1 (node read data arrives), stage 2 (registered response)
+  // Read data in the cycle after the access is served (node read data arrives)
   // -----------------------------------------------------------------------------------------
-  logic                      p1_vld_r;
-  logic                      p1_err_r;
-  logic                      p1_rd_r;
-  logic    [   TA_TAG_W-1:0] p1_tag_r;
-  sel_e                      p1_sel_r;
-  logic    [LPM_LEVEL_W-1:0] p1_level_r;
-  logic    [ LPM_STRIDE-1:0] p1_idx_r;  // root family or status index
-  logic    [  TA_DATA_W-1:0] p1_rdata;
-  ta_rsp_t                   rsp_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p1_vld_r  <= 1'b0;
-      rsp_r.vld <= 1'b0;
-    end else begin
-      p1_vld_r  <= ta_serve;
-      rsp_r.vld <= p1_vld_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ta_serve) begin
-      p1_err_r   <= ta_err_r;
-      p1_rd_r    <= !ta_wr_r && !ta_err_r;
-      p1_tag_r   <= ta_tag_r;
-      p1_sel_r   <= ta_sel_r;
-      p1_level_r <= ta_level_r;
-      p1_idx_r   <= ta_addr_r[LPM_STRIDE-1:0];
-    end
-  end
-
   always_comb begin
     p1_rdata = '0;
-    case (p1_sel_r)
+    case (p1.sel)
       SEL_ROOT: begin
         for (int unsigned f = 0; f < LPM_FAMILIES; f++) begin
-          if (32'(p1_idx_r) == f) begin
+          if (32'(p1.idx) == f) begin
             p1_rdata = TA_DATA_W'(i_root_rdata[f]);
           end
         end
       end
       SEL_STATUS: begin
-        if (p1_idx_r == '0) begin
+        if (p1.idx == '0) begin
           p1_rdata[0]     = i_drained;
           p1_rdata[1]     = i_init_done;
           p1_rdata[31:16] = i_wr_count;
         end else begin
           for (int unsigned k = 0; k < LPM_LEVELS; k++) begin
-            if (32'(p1_idx_r) == k + 1) begin
+            if (32'(p1.idx) == k + 1) begin
               p1_rdata[15:0]  = 16'(POOLS[k]);
               p1_rdata[23:16] = 8'(LPM_STRIDE);
             end
@@ -254,23 +252,13 @@ module ita_lpm_ta
       end
       default: begin
         for (int unsigned k = 0; k < LPM_LEVELS; k++) begin
-          if (32'(p1_level_r) == k) begin
+          if (32'(p1.level) == k) begin
             p1_rdata = TA_DATA_W'(i_node_rdata[k]);
           end
         end
       end
     endcase
   end
-
-  always_ff @(posedge i_clk) begin
-    if (p1_vld_r) begin
-      rsp_r.tag   <= p1_tag_r;
-      rsp_r.err   <= p1_err_r;
-      rsp_r.rdata <= p1_rd_r ? p1_rdata : '0;
-    end
-  end
-
-  assign o_ta_rsp = rsp_r.vld ? rsp_r : '0;
 
   // Read-and-clear applies to counters only; wdata bits above the entry layout are ignored.
   logic unused_ta_bits;

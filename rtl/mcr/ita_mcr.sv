@@ -44,69 +44,81 @@ module ita_mcr
   localparam int unsigned RIW = idx_w(CFG.REP_ENTRIES);
   localparam int unsigned FW = $bits(mc_frame_t);
   localparam int unsigned FCW = $clog2(MCR_FRM_D);
-  localparam int unsigned WCW = $clog2(TA_CLAIM_WAIT + 1);
   localparam int unsigned RLAT = ita_bm_pkg::BM_MC_RES_LAT;
 
   if (!cfg_check(CFG) || (RLAT < 2)) begin : g_cfg_error
     $error("ita_mcr: configuration not supported");
   end
 
+  // Table access: captured request, read-select fields of the serve cycle
+  typedef struct packed {
+    logic                  is_list;
+    logic [TA_INDEX_W-1:0] index;
+    logic [TA_DATA_W-1:0]  wdata;
+  } ta_cap_t;
+
+  typedef struct packed {
+    logic           list;
+    mcr_ta_status_t stat;
+  } ta_s1_t;
+
   // ---------------------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------------------
   // Init sweep
-  logic                          sweep_r;
-  logic           [     RIW-1:0] sw_idx_r;
-  logic                          init_done_r;
+  logic                           sweep_r;
+  logic           [      RIW-1:0] sw_idx_r;
+  logic                           init_done_r;
   // Frame FIFO
-  logic                          ff_wrdy;
-  logic                          ff_vld;
-  logic           [      FW-1:0] ff_data;
-  mc_frame_t                     ff_head;
-  logic                          ff_pop;
-  logic           [       FCW:0] ff_count;
+  logic                           ff_wrdy;
+  logic                           ff_vld;
+  logic           [       FW-1:0] ff_data;
+  mc_frame_t                      ff_head;
+  logic                           ff_pop;
+  logic           [        FCW:0] ff_count;
   // List RAM
-  logic                          ex_re;
-  logic           [     RIW-1:0] ex_raddr;
-  logic                          l_re;
-  logic           [     RIW-1:0] l_raddr;
-  mcr_entry_t                    l_rdata;
-  logic                          l_we;
-  logic           [     RIW-1:0] l_waddr;
-  mcr_entry_t                    l_wdata;
-  logic                          ex_busy;
+  logic                           ex_re;
+  logic           [      RIW-1:0] ex_raddr;
+  logic                           l_re;
+  logic           [      RIW-1:0] l_raddr;
+  mcr_entry_t                     l_rdata;
+  logic                           l_we;
+  logic           [      RIW-1:0] l_waddr;
+  mcr_entry_t                     l_wdata;
+  logic                           ex_busy;
   // Table access
-  logic                          ta_own;
-  logic                          pend_r;
+  logic                           ta_own;
+  logic                           pend_r;
+  logic                           req_wr;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The stored request's vld (the pending flag is kept apart), clr (no table here clears on
-  // read) and the reserved bits of the write data are not used.
-  ta_req_t                       req_r;
-  mcr_ta_entry_t                 wentry;
+  // The reserved bits of the write data are not used.
+  ta_cap_t                        req_cap;
+  ta_cap_t                        req_r;
+  mcr_ta_entry_t                  wentry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          is_list;
-  logic                          bad;
-  logic                          urgent;
-  logic                          serve;
-  logic                          t_rd;
-  logic                          t_wr;
-  logic           [     WCW-1:0] wait_r;
-  logic                          a1_vld_r;
-  logic           [TA_TAG_W-1:0] a1_tag_r;
-  logic                          a1_err_r;
-  logic                          a1_list_r;
-  mcr_ta_status_t                a1_stat_r;
-  ta_rsp_t                       rsp_r;
-  mcr_ta_status_t                status;
+  logic                           is_list;
+  logic                           bad;
+  logic                           urgent;
+  logic                           serve;
+  logic                           t_rd;
+  logic                           t_wr;
+  ta_s1_t                         s1_in;
+  ta_s1_t                         a1;
+  logic           [TA_DATA_W-1:0] a1_rdata;
+  logic                           rsp_vld;
+  logic           [ TA_TAG_W-1:0] rsp_tag;
+  logic                           rsp_err;
+  logic           [TA_DATA_W-1:0] rsp_rdata;
+  mcr_ta_status_t                 status;
   // Counts
-  logic           [        31:0] n_frames_r;
-  logic           [        31:0] n_reqs_r;
-  logic           [        31:0] n_empty_r;
+  logic           [         31:0] n_frames_r;
+  logic           [         31:0] n_reqs_r;
+  logic           [         31:0] n_empty_r;
   // Events
-  cnt_evt_t                      evt_copy_r;
-  cnt_evt_t                      evt_qdrop_r;
-  cnt_evt_t                      evt_drop_r;
-  logic                          irq_r;
+  cnt_evt_t                       evt_copy_r;
+  cnt_evt_t                       evt_qdrop_r;
+  cnt_evt_t                       evt_drop_r;
+  logic                           irq_r;
 
   // ---------------------------------------------------------------------------------------
   // Init sweep: every list entry to zero, one per cycle
@@ -162,7 +174,7 @@ module ita_mcr
       .o_list_re   (ex_re),
       .o_list_raddr(ex_raddr),
       .i_list_rdata(l_rdata),
-      .i_stall     (pend_r && is_list && !bad && !req_r.wr && urgent),
+      .i_stall     (pend_r && is_list && !bad && !req_wr && urgent),
       .o_copy      (o_copy),
       .i_copy_rdy  (i_copy_rdy),
       .o_busy      (ex_busy)
@@ -196,14 +208,64 @@ module ita_mcr
   // ---------------------------------------------------------------------------------------
   assign ta_own = i_ta_req.vld &&
       ((i_ta_req.table_id == TBL_MCR_LIST) || (i_ta_req.table_id == TBL_MCR_STATUS));
-  assign is_list = (req_r.table_id == TBL_MCR_LIST);
-  assign bad = is_list ? (32'(req_r.index) >= CFG.REP_ENTRIES) : ((req_r.index != '0) || req_r.wr);
-  assign urgent = (32'(wait_r) >= TA_CLAIM_WAIT);
+  assign req_cap = '{
+          is_list: (i_ta_req.table_id == TBL_MCR_LIST),
+          index: i_ta_req.index,
+          wdata: i_ta_req.wdata
+      };
+
+  // Front end: capture, pending flag, claim from TA_CLAIM_WAIT cycles after the capture
+  // (urgent), response two cycles after the access is served
+  ita_ta_front #(
+      .TGW  (TA_TAG_W),
+      .FW   ($bits(ta_cap_t)),
+      .SW   ($bits(ta_s1_t)),
+      .RW   (TA_DATA_W),
+      .CLAIM(ita_common_pkg::CLAIM_LEVEL),
+      .WAIT (TA_CLAIM_WAIT)
+  ) u_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_own         (ta_own),
+      .i_tag         (i_ta_req.tag),
+      .i_wr          (i_ta_req.wr),
+      .i_fields      (req_cap),
+      .i_direct      (1'b0),
+      .i_direct_err  (1'b0),
+      .i_direct_rdata('0),
+      .o_pend        (pend_r),
+      .o_wr          (req_wr),
+      .o_fields      (req_r),
+      .i_active      (1'b1),
+      .i_serve       (serve),
+      .i_err         (bad),
+      .i_s1_fields   (s1_in),
+      .o_s1_fields   (a1),
+      .i_rdata       (a1_rdata),
+      .o_claim       (urgent),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The wait count is the front end's own (no bound checked here).
+      .o_wait        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_rsp_vld     (rsp_vld),
+      .o_rsp_tag     (rsp_tag),
+      .o_rsp_err     (rsp_err),
+      .o_rsp_rdata   (rsp_rdata)
+  );
+
+  assign o_ta_rsp = '{vld: rsp_vld, tag: rsp_tag, err: rsp_err, rdata: rsp_rdata};
+
+  // No table of the replicator clears on read.
+  logic unused_clr;
+  assign unused_clr = i_ta_req.clr;
+
+  assign is_list = req_r.is_list;
+  assign bad = is_list ? (32'(req_r.index) >= CFG.REP_ENTRIES) : ((req_r.index != '0) || req_wr);
   assign wentry = mcr_ta_entry_t'(req_r.wdata);
   // A write has the write port to itself after the sweep; a read takes a cycle without a
   // candidate read (after the claim time the candidate issue is stalled for it).
-  assign t_wr = pend_r && is_list && !bad && req_r.wr && !sweep_r;
-  assign t_rd = pend_r && is_list && !bad && !req_r.wr && !ex_re;
+  assign t_wr = pend_r && is_list && !bad && req_wr && !sweep_r;
+  assign t_rd = pend_r && is_list && !bad && !req_wr && !ex_re;
   assign serve = pend_r && (bad || !is_list || t_wr || t_rd);
 
   always_comb begin
@@ -216,49 +278,9 @@ module ita_mcr
     status.empty_frames   = n_empty_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_r   <= 1'b0;
-      wait_r   <= '0;
-      a1_vld_r <= 1'b0;
-      rsp_r    <= '0;
-    end else begin
-      if (ta_own) begin
-        pend_r <= 1'b1;
-        wait_r <= '0;
-      end else if (serve) begin
-        pend_r <= 1'b0;
-      end else if (pend_r && !urgent) begin
-        wait_r <= wait_r + 1'b1;
-      end
-      a1_vld_r <= serve;
-      // The bus is the OR of every unit's response: all zero between responses.
-      rsp_r    <= '0;
-      if (a1_vld_r) begin
-        rsp_r.vld <= 1'b1;
-        rsp_r.tag <= a1_tag_r;
-        rsp_r.err <= a1_err_r;
-        if (!a1_err_r) begin
-          rsp_r.rdata <= a1_list_r ? TA_DATA_W'(l_rdata) : TA_DATA_W'(a1_stat_r);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ta_own) begin
-      req_r <= i_ta_req;
-    end
-    if (serve) begin
-      a1_tag_r  <= req_r.tag;
-      a1_err_r  <= bad;
-      // A write answers zero data: a list read only shows the RAM word.
-      a1_list_r <= t_rd;
-      a1_stat_r <= (is_list || bad) ? '0 : status;
-    end
-  end
-
-  assign o_ta_rsp = rsp_r;
+  // A write or an error answers zero data (the front end): a list read shows the RAM word.
+  assign s1_in    = '{list: is_list, stat: status};
+  assign a1_rdata = a1.list ? TA_DATA_W'(l_rdata) : TA_DATA_W'(a1.stat);
 
   // ---------------------------------------------------------------------------------------
   // Counts and events

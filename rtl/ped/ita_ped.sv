@@ -328,14 +328,18 @@ module ita_ped
   logic                         sweeping;
   // Table read waiting for the read port
   logic                         ta_pend_r;
-  logic        [  TA_TAG_W-1:0] ta_tag_r;
   logic                         ta_half_r;
   logic        [       NHA-1:0] ta_idx_r;
   logic        [           4:0] ta_wait_r;
   logic                         ta_rd_go;  // the table read takes the read port now
-  logic                         ta_rd_q;  // ... it did in the previous cycle
-  logic                         ta_rd_half_q;
-  logic        [  TA_TAG_W-1:0] ta_rd_tag_q;
+  logic                         ta_rd_half_q;  // ... it did in the previous cycle, this half
+  logic                         ta_urgent;
+  logic                         ta_direct;  // a write or an error, answered in the next cycle
+  logic        [ TA_DATA_W-1:0] ta_rd_data;
+  logic                         ta_rsp_vld;
+  logic        [  TA_TAG_W-1:0] ta_rsp_tag;
+  logic                         ta_rsp_err;
+  logic        [ TA_DATA_W-1:0] ta_rsp_rdata;
   // Table request decode
   logic                         ta_hit;
   logic                         ta_in_range;
@@ -346,7 +350,7 @@ module ita_ped
   assign ta_rd_go = ta_pend_r && !nh_ed_re;
   assign nh_re = nh_ed_re || ta_rd_go;
   assign nh_raddr = nh_ed_re ? tag_q[0].w.pkt.rw.nhop[NHA-1:0] : ta_idx_r;
-  assign ta_claim = ta_pend_r && (ta_wait_r >= 5'(TA_CLAIM_WAIT)) && !ta_rd_go;
+  assign ta_claim = ta_pend_r && ta_urgent && !ta_rd_go;
 
   assign ta_hit = i_ta_req.vld && (i_ta_req.table_id == TBL_PED_NHOP);
   assign ta_nh_index = i_ta_req.index >> 1;
@@ -637,65 +641,58 @@ module ita_ped
     end
   end
 
-  assign o_credit_ret   = credit_ret_r;
+  assign o_credit_ret = credit_ret_r;
   assign o_irq_underrun = irq_underrun_r;
 
   // -----------------------------------------------------------------------------------------
   // Table access to TBL_PED_NHOP: index = next hop x 2 + half. A write is done in its
   // request cycle and answered in the next; a read waits for the read port (claiming it
   // after TA_CLAIM_WAIT cycles) and is answered 2 cycles after its read cycle. An index out
-  // of range is answered with err at once.
+  // of range is answered with err at once. Front end: ita_ta_front.
   // -----------------------------------------------------------------------------------------
-  ta_rsp_t ta_rsp_r;
+  assign ta_direct = i_ta_req.wr || !ta_in_range || sweeping;
+  assign ta_rd_data = ta_rd_half_q ? TA_DATA_W'(nh_lbl) : TA_DATA_W'(nh_mac);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ta_pend_r <= 1'b0;
-      ta_wait_r <= '0;
-      ta_rd_q   <= 1'b0;
-    end else begin
-      ta_rd_q <= ta_rd_go;
-      if (ta_hit && !i_ta_req.wr && ta_in_range && !sweeping) begin
-        ta_pend_r <= 1'b1;
-        ta_wait_r <= '0;
-      end else if (ta_rd_go) begin
-        ta_pend_r <= 1'b0;
-      end else if (ta_pend_r && (ta_wait_r != '1)) begin
-        ta_wait_r <= ta_wait_r + 5'd1;
-      end
-    end
-  end
+  ita_ta_front #(
+      .TGW   (TA_TAG_W),
+      .FW    (NHA + 1),
+      .SW    (1),
+      .RW    (TA_DATA_W),
+      .CLAIM (ita_common_pkg::CLAIM_LEVEL),
+      .WAIT  (TA_CLAIM_WAIT),
+      .DIRECT(1'b1),
+      .CW    (5)
+  ) u_ta_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_own         (ta_hit),
+      .i_tag         (i_ta_req.tag),
+      .i_wr          (i_ta_req.wr),
+      .i_fields      ({i_ta_req.index[0], ta_nh_index[NHA-1:0]}),
+      .i_direct      (ta_direct),
+      .i_direct_err  (!ta_in_range || sweeping),
+      .i_direct_rdata('0),
+      .o_pend        (ta_pend_r),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Only reads wait.
+      .o_wr          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_fields      ({ta_half_r, ta_idx_r}),
+      .i_active      (1'b1),
+      .i_serve       (ta_rd_go),
+      .i_err         (1'b0),
+      .i_s1_fields   (ta_half_r),
+      .o_s1_fields   (ta_rd_half_q),
+      .i_rdata       (ta_rd_data),
+      .o_claim       (ta_urgent),
+      .o_wait        (ta_wait_r),
+      .o_rsp_vld     (ta_rsp_vld),
+      .o_rsp_tag     (ta_rsp_tag),
+      .o_rsp_err     (ta_rsp_err),
+      .o_rsp_rdata   (ta_rsp_rdata)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (ta_hit) begin
-      ta_tag_r  <= i_ta_req.tag;
-      ta_half_r <= i_ta_req.index[0];
-      ta_idx_r  <= ta_nh_index[NHA-1:0];
-    end
-    if (ta_rd_go) begin
-      ta_rd_half_q <= ta_half_r;
-      ta_rd_tag_q  <= ta_tag_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ta_rsp_r <= '0;
-    end else begin
-      ta_rsp_r <= '0;
-      if (ta_hit && (i_ta_req.wr || !ta_in_range || sweeping)) begin
-        ta_rsp_r.vld <= 1'b1;
-        ta_rsp_r.tag <= i_ta_req.tag;
-        ta_rsp_r.err <= !ta_in_range || sweeping;
-      end else if (ta_rd_q) begin
-        ta_rsp_r.vld   <= 1'b1;
-        ta_rsp_r.tag   <= ta_rd_tag_q;
-        ta_rsp_r.rdata <= ta_rd_half_q ? TA_DATA_W'(nh_lbl) : TA_DATA_W'(nh_mac);
-      end
-    end
-  end
-
-  assign o_ta_rsp = ta_rsp_r;
+  assign o_ta_rsp = '{vld: ta_rsp_vld, tag: ta_rsp_tag, err: ta_rsp_err, rdata: ta_rsp_rdata};
 
   logic unused_in;
   assign unused_in = ^{i_ta_req.clr, i_ta_req.index, i_ta_req.wdata, i_deq_rsp.queue,

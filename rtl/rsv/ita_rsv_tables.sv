@@ -74,7 +74,6 @@ module ita_rsv_tables
   localparam int unsigned AMAX = 12;  // widest table index (4,096 VLANs or next hops)
   localparam int unsigned WMAX = $bits(rsv_vlan_t);  // widest entry
   localparam int unsigned WAIT_CLAIM = TA_CLAIM_WAIT;
-  localparam int unsigned CNT_W = $clog2(WAIT_CLAIM);
   localparam int unsigned NPA = all_ports(CFG);
 
   function automatic int unsigned tbl_d(int unsigned t);
@@ -216,74 +215,96 @@ module ita_rsv_tables
     end
   end
 
-  logic                ta_vld_r;
-  logic [TA_TAG_W-1:0] ta_tag_r;
-  logic                ta_wr_r;
-  logic                ta_err_r;
-  logic [   SEL_W-1:0] ta_sel_r;
-  logic [    AMAX-1:0] ta_idx_r;
-  logic [    WMAX-1:0] ta_wdata_r;
+  // -----------------------------------------------------------------------------------------
+  // Front end (ita_ta_front): capture, pending access, slot claim after WAIT_CLAIM cycles of
+  // waiting (one cycle, again every WAIT_CLAIM cycles), response two cycles after the access
+  // is served
+  // -----------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SEL_W-1:0] sel;
+    logic             err;
+    logic [AMAX-1:0]  idx;
+    logic [WMAX-1:0]  wdata;
+  } cap_t;
 
-  always_ff @(posedge i_clk) begin
-    if (own) begin
-      ta_tag_r   <= i_ta_req.tag;
-      ta_wr_r    <= i_ta_req.wr;
-      ta_err_r   <= req_err;
-      ta_sel_r   <= req_sel;
-      ta_idx_r   <= i_ta_req.index[AMAX-1:0];
-      ta_wdata_r <= req_wdata;
-    end
-  end
+  cap_t                req_cap;
+  cap_t                ta;
+  logic                ta_vld;
+  logic                ta_wr;
+  logic [   SEL_W-1:0] p1_sel;
+  logic [    WMAX-1:0] p1_rdata;
+  logic                rsp_vld;
+  logic [TA_TAG_W-1:0] rsp_tag;
+  logic                rsp_err;
+  logic [    WMAX-1:0] rsp_rdata;
+  logic [      NT-1:0] pkt_re;
+  logic                ta_wr_go;
+  logic                ta_rd_go;
+  logic                ta_serve;
+  logic                sel_busy;  // the addressed table's read port is used by a packet
+
+  assign req_cap = '{
+          sel: req_sel,
+          err: req_err,
+          idx: i_ta_req.index[AMAX-1:0],
+          wdata: req_wdata
+      };
+
+  ita_ta_front #(
+      .TGW  (TA_TAG_W),
+      .FW   ($bits(cap_t)),
+      .SW   (SEL_W),
+      .RW   (WMAX),
+      .CLAIM(ita_common_pkg::CLAIM_PULSE),
+      .WAIT (WAIT_CLAIM)
+  ) u_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_own         (own),
+      .i_tag         (i_ta_req.tag),
+      .i_wr          (i_ta_req.wr),
+      .i_fields      (req_cap),
+      .i_direct      (1'b0),
+      .i_direct_err  (1'b0),
+      .i_direct_rdata('0),
+      .o_pend        (ta_vld),
+      .o_wr          (ta_wr),
+      .o_fields      (ta),
+      .i_active      (init_done_r),
+      .i_serve       (ta_serve),
+      .i_err         (ta.err),
+      .i_s1_fields   (ta.sel),
+      .o_s1_fields   (p1_sel),
+      .i_rdata       (p1_rdata),
+      .o_claim       (o_ta_stall),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The wait count is the front end's own (no bound checked here).
+      .o_wait        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_rsp_vld     (rsp_vld),
+      .o_rsp_tag     (rsp_tag),
+      .o_rsp_err     (rsp_err),
+      .o_rsp_rdata   (rsp_rdata)
+  );
+
+  assign o_ta_rsp = '{vld: rsp_vld, tag: rsp_tag, err: rsp_err, rdata: TA_DATA_W'(rsp_rdata)};
 
   // -----------------------------------------------------------------------------------------
   // Service
   // -----------------------------------------------------------------------------------------
-  logic [NT-1:0] pkt_re;
-  logic          ta_wr_go;
-  logic          ta_rd_go;
-  logic          ta_serve;
-  logic          sel_busy;  // the addressed table's read port is used by a packet
-
-  assign pkt_re = {i_group_re, i_nhop_re, i_pcp_re, i_vlan_re, i_dscp_re, i_port_re};
+  assign pkt_re   = {i_group_re, i_nhop_re, i_pcp_re, i_vlan_re, i_dscp_re, i_port_re};
 
   always_comb begin
     sel_busy = 1'b0;
     for (int unsigned t = 0; t < NT; t++) begin
-      if (32'(ta_sel_r) == t) begin
+      if (32'(ta.sel) == t) begin
         sel_busy = pkt_re[t];
       end
     end
-    ta_wr_go = ta_vld_r && init_done_r && ta_wr_r && !ta_err_r;
-    ta_rd_go = ta_vld_r && init_done_r && !ta_wr_r && !ta_err_r && !sel_busy;
-    ta_serve = ta_vld_r && init_done_r && (ta_err_r || ta_wr_r || ta_rd_go);
+    ta_wr_go = ta_vld && init_done_r && ta_wr && !ta.err;
+    ta_rd_go = ta_vld && init_done_r && !ta_wr && !ta.err && !sel_busy;
+    ta_serve = ta_vld && init_done_r && (ta.err || ta_wr || ta_rd_go);
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ta_vld_r <= 1'b0;
-    end else begin
-      ta_vld_r <= own || (ta_vld_r && !ta_serve);
-    end
-  end
-
-  // Slot claim after WAIT_CLAIM cycles of waiting.
-  logic             waiting;
-  logic [CNT_W-1:0] wait_cnt_r;
-  logic             stall_r;
-
-  assign waiting = ta_vld_r && init_done_r && !ta_serve;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wait_cnt_r <= '0;
-      stall_r    <= 1'b0;
-    end else begin
-      wait_cnt_r <= waiting ? wait_cnt_r + CNT_W'(1) : '0;
-      stall_r    <= waiting && (wait_cnt_r == CNT_W'(WAIT_CLAIM - 1));
-    end
-  end
-
-  assign o_ta_stall = stall_r;
 
   // -----------------------------------------------------------------------------------------
   // Registers: configuration entry, egress mirror bits (a copy of the port table's)
@@ -292,19 +313,19 @@ module ita_rsv_tables
   logic        [MAX_PORTS:0] egr_mirror_r;
   rsv_port_t                 ta_port_wdata;
 
-  assign ta_port_wdata = ta_wdata_r[$bits(rsv_port_t)-1:0];
+  assign ta_port_wdata = ta.wdata[$bits(rsv_port_t)-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       config_r     <= '0;
       egr_mirror_r <= '0;
     end else begin
-      if (ta_wr_go && 32'(ta_sel_r) == T_CFG) begin
-        config_r <= ta_wdata_r[$bits(rsv_config_t)-1:0];
+      if (ta_wr_go && 32'(ta.sel) == T_CFG) begin
+        config_r <= ta.wdata[$bits(rsv_config_t)-1:0];
       end
-      if (ta_wr_go && 32'(ta_sel_r) == T_PORT) begin
+      if (ta_wr_go && 32'(ta.sel) == T_PORT) begin
         for (int unsigned p = 0; p < NPA; p++) begin
-          if (32'(ta_idx_r) == p) begin
+          if (32'(ta.idx) == p) begin
             egr_mirror_r[p] <= ta_port_wdata.egr_mirror;
           end
         end
@@ -343,19 +364,19 @@ module ita_rsv_tables
     // before reset, when the capture registers are random (constant for a power of two).
     logic          ta_in_range;
 
-    assign ta_in_range = is_pow2(D) || (32'(ta_idx_r[AW-1:0]) < D);
+    assign ta_in_range = is_pow2(D) || (32'(ta.idx[AW-1:0]) < D);
 
     always_comb begin
-      re    = pkt_re[t] || (ta_rd_go && 32'(ta_sel_r) == t && ta_in_range);
-      raddr = pkt_re[t] ? pkt_addr[t][AW-1:0] : ta_idx_r[AW-1:0];
+      re    = pkt_re[t] || (ta_rd_go && 32'(ta.sel) == t && ta_in_range);
+      raddr = pkt_re[t] ? pkt_addr[t][AW-1:0] : ta.idx[AW-1:0];
       if (init_busy_r) begin
         we    = 32'(init_cnt_r) < D;
         waddr = AW'(init_cnt_r);
         wdata = '0;
       end else begin
-        we    = ta_wr_go && 32'(ta_sel_r) == t && ta_in_range;
-        waddr = ta_idx_r[AW-1:0];
-        wdata = ta_wdata_r[W-1:0];
+        we    = ta_wr_go && 32'(ta.sel) == t && ta_in_range;
+        waddr = ta.idx[AW-1:0];
+        wdata = ta.wdata[W-1:0];
       end
     end
 
@@ -383,58 +404,21 @@ module ita_rsv_tables
   assign o_group   = rdata_ext[T_GROUP][$bits(rsv_group_t)-1:0];
 
   // -----------------------------------------------------------------------------------------
-  // Response pipeline: stage 1 (read data cycle), stage 2 (registered response)
+  // Read data in the cycle after the access is served
   // -----------------------------------------------------------------------------------------
-  logic                   p1_vld_r;
-  logic                   p1_err_r;
-  logic                   p1_rd_r;
-  logic    [TA_TAG_W-1:0] p1_tag_r;
-  logic    [   SEL_W-1:0] p1_sel_r;
-  logic    [    WMAX-1:0] p1_rdata;
-  ta_rsp_t                rsp_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p1_vld_r  <= 1'b0;
-      rsp_r.vld <= 1'b0;
-    end else begin
-      p1_vld_r  <= ta_serve;
-      rsp_r.vld <= p1_vld_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ta_serve) begin
-      p1_err_r <= ta_err_r;
-      p1_rd_r  <= !ta_wr_r && !ta_err_r;
-      p1_tag_r <= ta_tag_r;
-      p1_sel_r <= ta_sel_r;
-    end
-  end
-
   always_comb begin
     p1_rdata = WMAX'(config_r);
     for (int unsigned t = 0; t < NT; t++) begin
-      if (32'(p1_sel_r) == t) begin
+      if (32'(p1_sel) == t) begin
         p1_rdata = rdata_ext[t];
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (p1_vld_r) begin
-      rsp_r.tag   <= p1_tag_r;
-      rsp_r.err   <= p1_err_r;
-      rsp_r.rdata <= p1_rd_r ? TA_DATA_W'(p1_rdata) : '0;
-    end
-  end
-
-  assign o_ta_rsp = rsp_r.vld ? rsp_r : '0;
-
   // Read-and-clear applies to counters only.
   logic unused_ta_bits;
   // Index bits above the configured table sizes are zero for every access in range.
-  assign unused_ta_bits = ^{i_ta_req.clr, i_ta_req.index[TA_INDEX_W-1:AMAX], ta_idx_r,
+  assign unused_ta_bits = ^{i_ta_req.clr, i_ta_req.index[TA_INDEX_W-1:AMAX], ta.idx,
                             i_ta_req.wdata, ta_port_wdata, req_nhop, req_group};
 
   // -----------------------------------------------------------------------------------------
