@@ -4,18 +4,19 @@
 // packet at resolver stage 0; the VLAN table (TBL_RSV_VLAN) and the PCP map
 // (TBL_RSV_PCP_MAP), read at stage 1; the next-hop table's forwarding half (TBL_RSV_NHOP) and
 // the group table (TBL_RSV_GROUP), read at stage 9; each in a one-read one-write RAM. The
-// configuration entry (TBL_RSV_CONFIG) and the port table's egress mirror bits are also
-// held in registers, read by the decision stage without a RAM read. Table-access writes
-// execute the cycle after the request (write ports are never used by packets); a read takes
-// the table's read port in a cycle without a packet read of that table, and after
-// TA_CLAIM_WAIT cycles of waiting raises o_ta_stall (one cycle, again every TA_CLAIM_WAIT
-// cycles) so that the input leaves a slot idle. An init sweep clears every table.
+// configuration entry (TBL_RSV_CONFIG) and the egress mirror bits are also registers. A
+// table-access write is served the cycle after the request and reaches its RAM one cycle
+// later through a write register of its table (no shared register drives the write address
+// and mask pins of every tile); packets never write. A read takes the table's read port in a
+// cycle without a packet read of it, and after TA_CLAIM_WAIT cycles of waiting raises
+// o_ta_stall (one cycle, again every TA_CLAIM_WAIT cycles) so that the input leaves a slot
+// idle (ita_ta_front). An init sweep clears every table.
 // Latency: packet read data the cycle after its read enable; table-access response two
 // cycles after the access is served.
-// Hazard: a packet reading an entry in the cycle it is written gets the old entry; tables
-// are configuration, written by software with no ordering against traffic.
-// Handshakes: packet reads without ready; table-access request and response are one-cycle
-// pulses.
+// Hazard: a packet reading an entry in the cycle its write is served or the cycle after gets
+// the old entry (configuration, written with no ordering against traffic); an access after
+// a write's response finds the write done.
+// Handshakes: packet reads without ready; table access request and response one-cycle pulses.
 module ita_rsv_tables
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -123,18 +124,23 @@ module ita_rsv_tables
   // Init sweep
   // -----------------------------------------------------------------------------------------
   logic              init_busy_r;
-  logic              init_done_r;
+  logic              init_issued_r;  // the sweep's last write has been issued
+  logic              init_done_r;  // ... and has left the write register
   logic [INIT_W-1:0] init_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_busy_r <= 1'b1;
-      init_done_r <= 1'b0;
-      init_cnt_r  <= '0;
-    end else if (init_busy_r) begin
-      init_busy_r <= (init_cnt_r != INIT_W'(INIT_N - 1));
-      init_done_r <= (init_cnt_r == INIT_W'(INIT_N - 1));
-      init_cnt_r  <= init_cnt_r + INIT_W'(1);
+      init_busy_r   <= 1'b1;
+      init_issued_r <= 1'b0;
+      init_done_r   <= 1'b0;
+      init_cnt_r    <= '0;
+    end else begin
+      if (init_busy_r) begin
+        init_busy_r   <= (init_cnt_r != INIT_W'(INIT_N - 1));
+        init_issued_r <= (init_cnt_r == INIT_W'(INIT_N - 1));
+        init_cnt_r    <= init_cnt_r + INIT_W'(1);
+      end
+      init_done_r <= init_issued_r;
     end
   end
 
@@ -380,6 +386,33 @@ module ita_rsv_tables
       end
     end
 
+    // Write register: the RAM's write enable, address and data, registered here so that the
+    // write-mask decode and the fan-out to the tiles start at a register of this table.
+    logic          we_r;
+    logic [AW-1:0] waddr_r;
+    logic [ W-1:0] wdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        we_r <= 1'b0;
+      end else begin
+        we_r <= we;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (we) begin
+        waddr_r <= waddr;
+        wdata_r <= wdata;
+      end
+    end
+
+    // The bound also covers the cycles before reset, when the write register is random
+    // (constant for a power of two).
+    logic wr_in_range;
+
+    assign wr_in_range = is_pow2(D) || (32'(waddr_r) < D);
+
     ita_ram_1r1w #(
         .W(W),
         .D(D)
@@ -388,9 +421,9 @@ module ita_rsv_tables
         .i_re   (re),
         .i_raddr(raddr),
         .o_rdata(rdata),
-        .i_we   (we),
-        .i_waddr(waddr),
-        .i_wdata(wdata)
+        .i_we   (we_r && wr_in_range),
+        .i_waddr(waddr_r),
+        .i_wdata(wdata_r)
     );
 
     assign rdata_ext[t] = WMAX'(rdata);
