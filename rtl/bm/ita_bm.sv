@@ -651,49 +651,71 @@ module ita_bm
   // Packet-trace taps. The join's record (a drop there, or the hand-over to the replicator)
   // is delayed two cycles into the slot in which the enqueue stage would decide the same
   // frame had it been unicast (a request taken in cycle g is decided in g + 2): the join takes
-  // one frame per cycle, so the two records never meet. Both taps registered once.
+  // one frame per cycle, so the two records never meet. Both taps registered once
+  // (ita_tap_reg).
   // ---------------------------------------------------------------------------------------
-  trc_tap_t adm_trc_d1_r;
-  trc_tap_t adm_trc_d2_r;
-  trc_tap_t trc_bm_r;
-  trc_tap_t trc_mcr_r;
-  logic     adm_trc_d1_vld_r;
-  logic     adm_trc_d2_vld_r;
-  logic     trc_bm_vld_r;
-  logic     trc_mcr_vld_r;
+  localparam int unsigned TRW = $bits(trc_tap_t) - 1;  // a tap's record without its vld
+  logic           adm_trc_d1_vld;
+  logic           adm_trc_d2_vld;
+  logic [TRW-1:0] adm_trc_d1;
+  logic [TRW-1:0] adm_trc_d2;
+  logic           trc_bm_vld;
+  logic           trc_mcr_vld;
+  logic [TRW-1:0] trc_bm;
+  logic [TRW-1:0] trc_mcr;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      adm_trc_d1_vld_r <= 1'b0;
-      adm_trc_d2_vld_r <= 1'b0;
-      trc_bm_vld_r     <= 1'b0;
-      trc_mcr_vld_r    <= 1'b0;
-    end else begin
-      adm_trc_d1_vld_r <= adm_trc.vld;
-      adm_trc_d2_vld_r <= adm_trc_d1_vld_r;
-      trc_bm_vld_r     <= adm_trc_d2_vld_r || enq_trc_u.vld;
-      trc_mcr_vld_r    <= enq_trc_m.vld;
-    end
-  end
+  ita_tap_reg #(
+      .W(TRW)
+  ) u_adm_trc_d1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (adm_trc.vld),
+      .i_rec  (adm_trc[TRW-1:0]),
+      .o_vld  (adm_trc_d1_vld),
+      .o_rec  (adm_trc_d1)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (adm_trc.vld) adm_trc_d1_r <= adm_trc;
-    if (adm_trc_d1_vld_r) adm_trc_d2_r <= adm_trc_d1_r;
-    if (enq_trc_u.vld) trc_bm_r <= enq_trc_u;
-    else if (adm_trc_d2_vld_r) trc_bm_r <= adm_trc_d2_r;
-    if (enq_trc_m.vld) trc_mcr_r <= enq_trc_m;
-  end
+  ita_tap_reg #(
+      .W(TRW)
+  ) u_adm_trc_d2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (adm_trc_d1_vld),
+      .i_rec  (adm_trc_d1),
+      .o_vld  (adm_trc_d2_vld),
+      .o_rec  (adm_trc_d2)
+  );
 
-  always_comb begin : p_trc_out
-    o_trc_bm      = trc_bm_r;
-    o_trc_bm.vld  = trc_bm_vld_r;
-    o_trc_mcr     = trc_mcr_r;
-    o_trc_mcr.vld = trc_mcr_vld_r;
-  end
+  // The enqueue stage's record first (the two never meet, asserted).
+  ita_tap_reg #(
+      .W(TRW),
+      .N(2)
+  ) u_trc_bm (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  ({adm_trc_d2_vld, enq_trc_u.vld}),
+      .i_rec  ({adm_trc_d2, enq_trc_u[TRW-1:0]}),
+      .o_vld  (trc_bm_vld),
+      .o_rec  (trc_bm)
+  );
+
+  ita_tap_reg #(
+      .W(TRW)
+  ) u_trc_mcr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (enq_trc_m.vld),
+      .i_rec  (enq_trc_m[TRW-1:0]),
+      .o_vld  (trc_mcr_vld),
+      .o_rec  (trc_mcr)
+  );
+
+  assign o_trc_bm = trc_tap_t'({trc_bm_vld, trc_bm});
+  assign o_trc_mcr = trc_tap_t'({trc_mcr_vld, trc_mcr});
 
   // The join drops only in cycles in which the enqueue stage does not (i_drop_block).
   assign wq_push = adm_wq_push || enq_wq_push;
-  assign wq_in   = adm_wq_push ? adm_wq : enq_wq;
+  assign wq_in = adm_wq_push ? adm_wq : enq_wq;
 
   ita_ram_fifo #(
       .W($bits(bm_walk_t)),
@@ -901,7 +923,7 @@ module ita_bm
   // Assertions
   // ---------------------------------------------------------------------------------------
   a_trc_bm_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(adm_trc_d2_vld_r && enq_trc_u.vld))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(adm_trc_d2_vld && enq_trc_u.vld))
   else $error("ita_bm: two packet-trace records of the buffer manager in one cycle");
   a_desc_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

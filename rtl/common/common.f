@@ -12,3 +12,4 @@ ita_rr_arb.sv
 ita_credit_cnt.sv
 ita_ram_fifo.sv
 ita_ta_front.sv
+ita_tap_reg.sv

@@ -362,9 +362,10 @@ module ita_ing
   // -----------------------------------------------------------------------------------------
   trc_tap_t trc_sop;
   trc_tap_t trc_drop;
-  trc_tap_t trc_hold_r;
-  trc_tap_t trc_r;
-  logic     trc_vld_r;
+  localparam int unsigned TRW = $bits(trc_tap_t) - 1;  // a tap's record without its vld
+  logic [TRW-1:0] trc_hold_r;
+  logic           trc_vld;
+  logic [TRW-1:0] trc_rec;
 
   assign ev_vld[NP] = cpu_ev_vld && !(trc_hold_vld_r && cpu_ev_inj.trace);
 
@@ -395,28 +396,35 @@ module ita_ing
     trc_drop.data     = TRC_DATA_W'(rec_d);
   end
 
+  // A frame start and a drop record in one cycle: the drop waits in the hold register and
+  // leaves in the next cycle without a frame start.
   always_ff @(posedge i_core_clk) begin
     if (!i_core_rst_n) begin
-      trc_vld_r      <= 1'b0;
       trc_hold_vld_r <= 1'b0;
     end else begin
-      trc_vld_r <= trc_sop.vld || trc_hold_vld_r || trc_drop.vld;
       if (trc_sop.vld && trc_drop.vld) trc_hold_vld_r <= 1'b1;
       else if (!trc_sop.vld) trc_hold_vld_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_core_clk) begin
-    if (trc_sop.vld && trc_drop.vld) trc_hold_r <= trc_drop;
-    if (trc_sop.vld) trc_r <= trc_sop;
-    else if (trc_hold_vld_r) trc_r <= trc_hold_r;
-    else if (trc_drop.vld) trc_r <= trc_drop;
+    if (trc_sop.vld && trc_drop.vld) trc_hold_r <= trc_drop[TRW-1:0];
   end
 
-  always_comb begin : p_trc_out
-    o_trc     = trc_r;
-    o_trc.vld = trc_vld_r;
-  end
+  // The tap, registered once (ita_tap_reg): the frame start first, then the held drop.
+  ita_tap_reg #(
+      .W(TRW),
+      .N(3)
+  ) u_trc (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .i_vld  ({trc_drop.vld, trc_hold_vld_r, trc_sop.vld}),
+      .i_rec  ({trc_drop[TRW-1:0], trc_hold_r, trc_sop[TRW-1:0]}),
+      .o_vld  (trc_vld),
+      .o_rec  (trc_rec)
+  );
+
+  assign o_trc = trc_tap_t'({trc_vld, trc_rec});
 
   // Frames waiting: status entries in the FIFOs and in the scheduler's head registers.
   for (genvar s = 0; s < NS; s++) begin : g_frames

@@ -404,16 +404,21 @@ module ita_rsv
   assign o_desc     = desc_r;
 
   // -----------------------------------------------------------------------------------------
-  // Packet-trace taps, registered once: the EM results with the record they are aligned to
-  // (stage EM_STAGE, only where lookups were made), the LPM result likewise (stage
-  // TBL_STAGE, only where a prefix lookup was made). The family is the one of stage 0.
+  // Packet-trace taps, registered once (ita_tap_reg): the EM results with the record they
+  // are aligned to (stage EM_STAGE, only where lookups were made), the LPM result likewise
+  // (stage TBL_STAGE, only where a prefix lookup was made). The family is the one of stage 0.
   // -----------------------------------------------------------------------------------------
-  trc_tap_t trc_em_r;
-  trc_tap_t trc_lpm_r;
-  trc_em_t  trc_em;
-  trc_lpm_t trc_lpm;
-  logic     trc_em_vld;
-  logic     trc_lpm_vld;
+  localparam int unsigned TRW = $bits(trc_tap_t) - 1;  // a tap's record without its vld
+  trc_tap_t           trc_em_nxt;
+  trc_tap_t           trc_lpm_nxt;
+  logic               trc_em_out_vld;
+  logic               trc_lpm_out_vld;
+  logic     [TRW-1:0] trc_em_out;
+  logic     [TRW-1:0] trc_lpm_out;
+  trc_em_t            trc_em;
+  trc_lpm_t           trc_lpm;
+  logic               trc_em_vld;
+  logic               trc_lpm_vld;
 
   assign trc_em_vld  = em_vld && em_pkt.lkp && em_pkt.trace;
   assign trc_lpm_vld = tbl_vld && tbl_pkt.lpm_lkp && tbl_pkt.trace;
@@ -433,31 +438,47 @@ module ita_rsv
     trc_lpm.nhop = i_lpm_res.nhop;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trc_em_r.vld  <= 1'b0;
-      trc_lpm_r.vld <= 1'b0;
-    end else begin
-      trc_em_r.vld  <= trc_em_vld;
-      trc_lpm_r.vld <= trc_lpm_vld;
-    end
-  end
+  assign trc_em_nxt = '{
+          vld: trc_em_vld,
+          id: em_pkt.trace_id,
+          last: 1'b0,
+          data: TRC_DATA_W'(trc_em)
+      };
+  assign trc_lpm_nxt = '{
+          vld: trc_lpm_vld,
+          id: tbl_pkt.trace_id,
+          last: 1'b0,
+          data: TRC_DATA_W'(trc_lpm)
+      };
 
-  always_ff @(posedge i_clk) begin
-    if (trc_em_vld) begin
-      trc_em_r.id   <= em_pkt.trace_id;
-      trc_em_r.last <= 1'b0;
-      trc_em_r.data <= TRC_DATA_W'(trc_em);
-    end
-    if (trc_lpm_vld) begin
-      trc_lpm_r.id   <= tbl_pkt.trace_id;
-      trc_lpm_r.last <= 1'b0;
-      trc_lpm_r.data <= TRC_DATA_W'(trc_lpm);
-    end
-  end
+  ita_tap_reg #(
+      .W(TRW)
+  ) u_trc_em (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (trc_em_vld),
+      .i_rec  (trc_em_nxt[TRW-1:0]),
+      .o_vld  (trc_em_out_vld),
+      .o_rec  (trc_em_out)
+  );
 
-  assign o_trc_em  = trc_em_r;
-  assign o_trc_lpm = trc_lpm_r;
+  ita_tap_reg #(
+      .W(TRW)
+  ) u_trc_lpm (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_vld  (trc_lpm_vld),
+      .i_rec  (trc_lpm_nxt[TRW-1:0]),
+      .o_vld  (trc_lpm_out_vld),
+      .o_rec  (trc_lpm_out)
+  );
+
+  // The records' own vld bits go to the tap registers as i_vld.
+  logic unused_trc_vld;
+  assign unused_trc_vld = ^{trc_em_nxt.vld, trc_lpm_nxt.vld};
+
+  assign o_trc_em = trc_tap_t'({trc_em_out_vld, trc_em_out});
+  assign o_trc_lpm = trc_tap_t'({trc_lpm_out_vld, trc_lpm_out});
 
   // Parse-result fields for the editor and the observability unit, and the tag's drop
   // eligible bit, are not used by the resolver; group index bits above the configured groups
