@@ -75,9 +75,10 @@ module ita_ped_eport
   // A RAM array where the egress FIFO has EG_RAM_WORDS words (Lab-min), whose read register
   // is the head the gearbox selects its beats from; flops otherwise.
   if (EGW >= EG_RAM_WORDS) begin : g_eg_ram
-    ita_ped_egq #(
-        .W(EG_ENTRY_W),
-        .D(EGW)
+    ita_ram_fifo #(
+        .W       (EG_ENTRY_W),
+        .D       (EGW),
+        .HEAD_RAM(1'b1)
     ) u_eg_fifo (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -86,7 +87,11 @@ module ita_ped_eport
         .o_head_vld (eg_rvalid),
         .o_head     ({eg_ctl, eg_data}),
         .i_pop      (eg_pop),
-        .o_count    (eg_count)
+        .o_count    (eg_count),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // A FIFO without the fill sweep is ready at once.
+        .o_init_done()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     assign eg_wready = (32'(eg_count) < EGW) || eg_pop;

@@ -3,7 +3,6 @@ ita_ped_rdctx.sv
 ita_ped_hdr.sv
 ita_ped_edit.sv
 ita_ped_disp.sv
-ita_ped_egq.sv
 ita_ped_gearbox.sv
 ita_ped_tx.sv
 ita_ped_eport.sv
