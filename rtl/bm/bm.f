@@ -10,4 +10,6 @@ ita_bm_ref.sv
 ita_bm_walk.sv
 ita_bm_ta.sv
 ita_bm_hold.sv
+ita_bm_store.sv
+ita_bm_release.sv
 ita_bm.sv

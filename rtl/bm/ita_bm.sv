@@ -85,7 +85,6 @@ module ita_bm
   localparam int unsigned WQW = $clog2(BM_WALK_D);
   localparam int unsigned RQD = bm_rel_d(CFG);
   localparam int unsigned RQW = $clog2(RQD);
-  localparam int unsigned RQEW = bm_rel_w(CFG);
   localparam int unsigned NCW = fcell_w(CFG);
   localparam int unsigned TQ = total_queues(CFG);
   localparam int unsigned NPA = all_ports(CFG);
@@ -123,11 +122,9 @@ module ita_bm
 
   // Free lists
   logic          [                1:0]      fl_head_vld;
-  logic          [            BIW-1:0]      fl_head        [2];
+  logic          [            BIW-1:0]      fl_head      [2];
   logic          [                1:0]      fl_pop;
-  logic          [                1:0]      fl_push;
-  logic          [            BIW-1:0]      fl_push_data   [2];
-  logic          [              BIW:0]      fl_count       [2];
+  logic          [              BIW:0]      fl_count     [2];
   logic          [                1:0]      fl_done;
   logic                                     no_free;
   logic                                     pref_bank_r;
@@ -155,21 +152,18 @@ module ita_bm
   logic          [                1:0]      rd_push;
   logic          [            BIW-1:0]      rd_push_idx;
 
-  // Banks: the access of the cycle, and which of the bank's 128-bit RAMs take part
+  // Banks: the access of the cycle, and which of the bank's 128-bit RAMs take part (read by
+  // the buffer manager's unit bench, which checks the bank rule on them)
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [                1:0]      bk_ce;
   logic          [                1:0]      bk_we;
-  logic          [            BAW-1:0]      bk_addr        [2];
-  logic          [           NSUB-1:0]      bk_sub         [2];
-  logic          [          ROW_W-1:0]      bk_wdata       [2];
-  logic          [          ROW_W-1:0]      bk_rdata       [2];
+  logic          [            BAW-1:0]      bk_addr      [2];
+  logic          [           NSUB-1:0]      bk_sub       [2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [          ROW_W-1:0]      bk_rdata     [2];
 
-  // Link RAM
-  logic                                     lk_re;
-  logic          [            CPW-1:0]      lk_raddr;
+  // Link RAM: read data
   logic          [            CPW-1:0]      lk_rdata;
-  logic                                     lk_we;
-  logic          [            CPW-1:0]      lk_waddr;
-  logic          [            CPW-1:0]      lk_wdata;
 
   // Table access
   logic                                     t_req;
@@ -201,11 +195,6 @@ module ita_bm
   pkt_desc_t                                desc_head;
   logic                                     desc_pop;
   logic          [              DCW:0]      desc_count;
-  logic                                     wq_push;
-  bm_walk_t                                 wq_in;
-  logic                                     wq_vld;
-  bm_walk_t                                 wq_head;
-  logic                                     wq_pop;
   logic          [              WQW:0]      wq_count;
 
   logic                                     wq_room;
@@ -213,13 +202,6 @@ module ita_bm
   bm_walk_t                                 adm_wq;
   logic                                     enq_wq_push;
   bm_walk_t                                 enq_wq;
-  logic                                     rq_push;
-  bm_walk_t                                 rq_in;
-  logic          [           RQEW-1:0]      rq_in_packed;
-  logic                                     rq_vld;
-  bm_walk_t                                 rq_head;
-  logic          [           RQEW-1:0]      rq_head_packed;
-  logic                                     rq_pop;
   logic          [              RQW:0]      rq_count;
 
   // Walker
@@ -313,29 +295,61 @@ module ita_bm
   );
 
   // ---------------------------------------------------------------------------------------
-  // Free lists, one per bank, filled with every cell index by the init sweep
+  // Cell storage: banks, free lists, link RAM
   // ---------------------------------------------------------------------------------------
-  for (genvar b = 0; b < 2; b++) begin : g_fl
-    // A cell freed by a read has the push port first; the walker pushes in the other cycles.
-    assign fl_push[b]      = rd_push[b] || wk_push[b];
-    assign fl_push_data[b] = rd_push[b] ? rd_push_idx : wk_push_idx;
-
-    ita_ram_fifo #(
-        .W   (BIW),
-        .D   (DB),
-        .FILL(1'b1)
-    ) u_free_list (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_push     (fl_push[b]),
-        .i_push_data(fl_push_data[b]),
-        .o_head_vld (fl_head_vld[b]),
-        .o_head     (fl_head[b]),
-        .i_pop      (fl_pop[b]),
-        .o_count    (fl_count[b]),
-        .o_init_done(fl_done[b])
-    );
-  end
+  ita_bm_store #(
+      .CFG(CFG)
+  ) u_store (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_fl_pop     (fl_pop),
+      .o_fl_head_vld(fl_head_vld),
+      .o_fl_head    (fl_head),
+      .o_fl_count   (fl_count),
+      .o_fl_done    (fl_done),
+      .i_rd_push    (rd_push),
+      .i_rd_push_idx(rd_push_idx),
+      .i_wk_push    (wk_push),
+      .i_wk_push_idx(wk_push_idx),
+      .i_q_vld      (q_vld),
+      .i_q_bank     (q_bank),
+      .i_q_addr     (q_addr),
+      .i_q_sub      (q_sub),
+      .i_n_vld      (i_rd_req.vld && n_go),
+      .i_n_bank     (n_bank),
+      .i_n_addr     (n_addr),
+      .i_n_sub      (n_sub),
+      .i_w_go       (w_go),
+      .i_w_bank     (w_bank),
+      .i_w_addr     (w_addr),
+      .i_w_sub      (w_sub),
+      .i_w_row      (w_row),
+      .i_t_go       (t_go),
+      .i_t_bank     (t_bank),
+      .i_t_we       (t_we),
+      .i_t_addr     (t_addr),
+      .i_t_sub      (t_sub),
+      .i_t_wdata    (t_wdata),
+      .o_bk_rdata   (bk_rdata),
+      .o_bk_ce      (bk_ce),
+      .o_bk_we      (bk_we),
+      .o_bk_addr    (bk_addr),
+      .o_bk_sub     (bk_sub),
+      .i_rd_vld     (i_rd_req.vld),
+      .i_rd_cell    (i_rd_req.cell_ptr[CPW-1:0]),
+      .i_tl_re      (tl_re),
+      .i_tl_raddr   (tl_raddr),
+      .i_wk_re      (wk_re),
+      .i_wk_raddr   (wk_raddr),
+      .i_wl_we      (wl_we),
+      .i_wl_waddr   (wl_waddr),
+      .i_wl_wdata   (wl_wdata),
+      .i_tl_we      (tl_we),
+      .i_tl_waddr   (tl_waddr),
+      .i_tl_wdata   (tl_wdata),
+      .o_lk_rdata   (lk_rdata),
+      .i_init_done  (init_done)
+  );
 
   assign init_done = &fl_done && ref_done;
   assign no_free   = (fl_count[0] == '0) && (fl_count[1] == '0);
@@ -405,100 +419,6 @@ module ita_bm
       .o_w_go       (w_go),
       .o_w_bank     (w_bank),
       .o_t_go       (t_go)
-  );
-
-  // ---------------------------------------------------------------------------------------
-  // Banks: per bank NSUB one-port RAMs of 128 bits side by side, one cell per address; RAM s
-  // holds bytes 16s to 16s+15 of every cell of the bank. A cell write (the whole cell, or the
-  // words a frame's last cell has) takes the RAMs of its words, a cell read those of its word,
-  // a table access the RAM of its quarter.
-  // ---------------------------------------------------------------------------------------
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic q_here;
-    logic n_here;
-    logic w_here;
-    logic t_here;
-
-    assign q_here   = q_vld && (q_bank == 1'(b));
-    assign n_here   = i_rd_req.vld && n_go && (n_bank == 1'(b));
-    assign w_here   = w_go && (w_bank == 1'(b));
-    assign t_here   = t_go && (t_bank == 1'(b));
-
-    assign bk_ce[b] = q_here || n_here || w_here || t_here;
-    assign bk_we[b] = w_here || (t_here && t_we);
-    always_comb begin
-      if (q_here) begin
-        bk_addr[b] = q_addr;
-      end else if (n_here) begin
-        bk_addr[b] = n_addr;
-      end else if (w_here) begin
-        bk_addr[b] = w_addr;
-      end else begin
-        bk_addr[b] = t_addr;
-      end
-    end
-    always_comb begin
-      if (q_here) begin
-        bk_sub[b] = q_sub;
-      end else if (n_here) begin
-        bk_sub[b] = n_sub;
-      end else if (w_here) begin
-        bk_sub[b] = w_sub;
-      end else begin
-        bk_sub[b] = NSUB'(1) << t_sub;
-      end
-    end
-    assign bk_wdata[b] = w_here ? w_row : {NSUB{t_wdata}};
-
-    for (genvar s = 0; s < NSUB; s++) begin : g_sub
-      logic sub_ce;
-      assign sub_ce = bk_ce[b] && bk_sub[b][s];
-
-      ita_ram_1p #(
-          .W(BM_QUARTER_W),
-          .D(DB)
-      ) u_ram (
-          .i_clk  (i_clk),
-          .i_ce   (sub_ce),
-          .i_we   (bk_we[b]),
-          .i_addr (bk_addr[b]),
-          .i_wdata(bk_wdata[b][s*BM_QUARTER_W+:BM_QUARTER_W]),
-          .o_rdata(bk_rdata[b][s*BM_QUARTER_W+:BM_QUARTER_W])
-      );
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Link RAM: cell -> next cell of its frame
-  // Read port: a cell read request first (every request reads the link of its cell in its
-  // own cycle), then a table access, then the walker. Write port: the writer, or a table
-  // write in a cycle the writer leaves free (or stalls for it).
-  // ---------------------------------------------------------------------------------------
-  assign lk_re = i_rd_req.vld || tl_re || wk_re;
-  always_comb begin
-    if (i_rd_req.vld) begin
-      lk_raddr = i_rd_req.cell_ptr[CPW-1:0];
-    end else if (tl_re) begin
-      lk_raddr = tl_raddr;
-    end else begin
-      lk_raddr = wk_raddr;
-    end
-  end
-  assign lk_we    = wl_we || tl_we;
-  assign lk_waddr = wl_we ? wl_waddr : tl_waddr;
-  assign lk_wdata = wl_we ? wl_wdata : tl_wdata;
-
-  ita_ram_1r1w #(
-      .W(CPW),
-      .D(CFG.NCELLS)
-  ) u_link (
-      .i_clk  (i_clk),
-      .i_re   (lk_re),
-      .i_raddr(lk_raddr),
-      .o_rdata(lk_rdata),
-      .i_we   (lk_we),
-      .i_waddr(lk_waddr),
-      .i_wdata(lk_wdata)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -710,100 +630,43 @@ module ita_bm
       .o_rec  (trc_mcr)
   );
 
-  assign o_trc_bm = trc_tap_t'({trc_bm_vld, trc_bm});
+  assign o_trc_bm  = trc_tap_t'({trc_bm_vld, trc_bm});
   assign o_trc_mcr = trc_tap_t'({trc_mcr_vld, trc_mcr});
 
-  // The join drops only in cycles in which the enqueue stage does not (i_drop_block).
-  assign wq_push = adm_wq_push || enq_wq_push;
-  assign wq_in = adm_wq_push ? adm_wq : enq_wq;
-
-  ita_ram_fifo #(
-      .W($bits(bm_walk_t)),
-      .D(BM_WALK_D)
-  ) u_walk_fifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (wq_push),
-      .i_push_data(wq_in),
-      .o_head_vld (wq_vld),
-      .o_head     (wq_head),
-      .i_pop      (wq_pop),
-      .o_count    (wq_count),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // A FIFO without the fill sweep is ready at once.
-      .o_init_done()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  ita_bm_ref #(
+  // ---------------------------------------------------------------------------------------
+  // Return of cells: walk queue, reference counts, release queue, walker
+  // ---------------------------------------------------------------------------------------
+  ita_bm_release #(
       .CFG(CFG)
-  ) u_ref (
+  ) u_release (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_adm_wq_push (adm_wq_push),
+      .i_adm_wq      (adm_wq),
+      .i_enq_wq_push (enq_wq_push),
+      .i_enq_wq      (enq_wq),
+      .o_wq_count    (wq_count),
       .i_rd_req      (i_rd_req),
       .i_fin_push    (fin_push),
       .i_fin         (fin),
       .o_fin_count   (fin_count),
       .i_handoff     (handoff),
       .i_handoff_head(o_mc_frm.head),
-      .o_rel_push    (rq_push),
-      .o_rel         (rq_in),
-      .i_rel_count   (rq_count),
       .o_live        (live),
-      .o_hold_req    (ref_hold),
-      .o_init_done   (ref_done)
-  );
-
-  // Release queue: as many entries as cells (live multicast frames and queued releases each
-  // hold at least their head cell), so a release never finds it full; an entry stores the
-  // head cell and the cell count at the configuration's widths.
-  assign rq_in_packed = {rq_in.head[CPW-1:0], rq_in.ncells[NCW-1:0]};
-  always_comb begin
-    rq_head        = '0;
-    rq_head.head   = cell_ptr_t'(rq_head_packed[NCW+:CPW]);
-    rq_head.ncells = CELL_W'(rq_head_packed[NCW-1:0]);
-  end
-
-  ita_ram_fifo #(
-      .W(RQEW),
-      .D(RQD)
-  ) u_rel_fifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (rq_push),
-      .i_push_data(rq_in_packed),
-      .o_head_vld (rq_vld),
-      .o_head     (rq_head_packed),
-      .i_pop      (rq_pop),
-      .o_count    (rq_count),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // A FIFO without the fill sweep is ready at once.
-      .o_init_done()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  ita_bm_walk #(
-      .CFG(CFG)
-  ) u_walk (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_wq_vld       (wq_vld),
-      .i_wq           (wq_head),
-      .o_wq_pop       (wq_pop),
-      .i_rq_vld       (rq_vld),
-      .i_rq           (rq_head),
-      .o_rq_pop       (rq_pop),
-      .i_rd_push      (rd_push),
-      .o_push         (wk_push),
-      .o_push_idx     (wk_push_idx),
-      .i_link_free    (!i_rd_req.vld && !tl_re),
-      .o_link_re      (wk_re),
-      .o_link_raddr   (wk_raddr),
-      .i_link_rdata   (lk_rdata),
-      .o_link_want    (wk_link_want),
-      .o_hold_req     (wk_hold),
-      .i_hold_honoured(honoured),
-      .o_busy         (wk_busy)
+      .o_rq_count    (rq_count),
+      .o_ref_hold    (ref_hold),
+      .o_ref_done    (ref_done),
+      .i_rd_push     (rd_push),
+      .o_wk_push     (wk_push),
+      .o_wk_push_idx (wk_push_idx),
+      .i_link_free   (!i_rd_req.vld && !tl_re),
+      .o_wk_re       (wk_re),
+      .o_wk_raddr    (wk_raddr),
+      .i_link_rdata  (lk_rdata),
+      .o_wk_link_want(wk_link_want),
+      .o_wk_hold     (wk_hold),
+      .i_honoured    (honoured),
+      .o_wk_busy     (wk_busy)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -935,87 +798,13 @@ module ita_bm
   a_rd_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_rd_req.vld)
   else $error("ita_bm: cell read before the init sweep finished");
-  a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (32'(fl_count[0]) <= DB) && (32'(fl_count[1]) <= DB))
-  else $error("ita_bm: free count above the bank size");
-  a_link_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wl_we && tl_we))
-  else $error("ita_bm: two link writes in one cycle");
   a_drop_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(adm_drop.vld && enq_drop.vld) && !(adm_wq_push && enq_wq_push))
   else $error("ita_bm: join and enqueue stage dropped in one cycle");
-  a_walk_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wq_push |-> (32'(wq_count) < BM_WALK_D) || wq_pop)
-  else $error("ita_bm: walk queue overflow");
-  a_rel_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rq_push |-> (32'(rq_count) < RQD) || rq_pop)
-  else $error("ita_bm: release queue overflow");
-  // A release-queue entry keeps the head cell and the cell count at the configuration's
-  // widths.
-  a_rel_entry_width :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rq_push |-> ((32'(rq_in.head) >> CPW) == 0) && ((32'(rq_in.ncells) >> NCW) == 0))
-  else $error("ita_bm: release of a frame that does not fit a release-queue entry");
-  // Every bank access takes at least one of the bank's RAMs; a cell write takes the first.
-  for (genvar b = 0; b < 2; b++) begin : g_bank_check
-    a_bank_sub :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        bk_ce[b] |-> (bk_sub[b] != '0) && (!(w_go && (w_bank == 1'(b))) || bk_sub[b][0]))
-    else $error("ita_bm: access of bank %0d without a RAM of the bank", b);
-  end
-  a_push_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_push & wk_push) == 2'b00)
-  else $error("ita_bm: read free and walker push on one bank in one cycle");
   a_drop_ped_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_evt_drop_ped.vld && o_evt_drop_ped_busy |=> i_evt_drop_ped.vld)
   else $error("ita_bm: editor drop event withdrawn while busy");
-
-  // Shadow state of every cell, for the assertions only: simulation keeps it, synthesis
-  // has no use for it. A cell is allocated from its pop until it is freed.
-`ifndef SYNTHESIS
-  logic alloc_sh_r[CFG.NCELLS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < CFG.NCELLS; c++) begin
-        alloc_sh_r[c] <= 1'b0;
-      end
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (fl_push[b]) begin
-          alloc_sh_r[{1'(b), fl_push_data[b]}] <= 1'b0;
-        end
-      end
-      for (int b = 0; b < 2; b++) begin
-        if (fl_pop[b]) begin
-          alloc_sh_r[{1'(b), fl_head[b]}] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_sh_check
-    a_alloc_free_cell :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) fl_pop[b] |-> !alloc_sh_r[{
-      1'(b), fl_head[b]
-    }])
-    else $error("ita_bm: cell %0d of bank %0d allocated twice", fl_head[b], b);
-    a_free_allocated :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fl_push[b] && init_done |-> alloc_sh_r[{
-      1'(b), fl_push_data[b]
-    }])
-    else $error("ita_bm: cell %0d of bank %0d freed twice", fl_push_data[b], b);
-  end
-  a_read_allocated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_req.vld |-> alloc_sh_r[i_rd_req.cell_ptr[CPW-1:0]])
-  else $error("ita_bm: read of free cell %0d", i_rd_req.cell_ptr);
-`endif
 
 endmodule : ita_bm
