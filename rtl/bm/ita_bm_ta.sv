@@ -168,10 +168,10 @@ module ita_bm_ta
   logic unused_clr;
   assign unused_clr = i_ta_req.clr;
 
-  assign is_cell  = req_r.is_cell;
-  assign is_link  = req_r.is_link;
+  assign is_cell = req_r.is_cell;
+  assign is_link = req_r.is_link;
   assign cur_cell = req_r.index[2+:CPW];
-  assign quarter  = req_r.index[1:0];
+  assign quarter = req_r.index[1:0];
   assign link_idx = req_r.index[CPW-1:0];
 
   always_comb begin
