@@ -1,16 +1,17 @@
 // ita_tb_common_fv: runs the formal wrappers of dv/formal in Verilator.
 //
 // Function: the properties that SymbiYosys proves (ita_rr_arb_fv, ita_credit_cnt_fv,
-// ita_sync_fifo_fv, ita_skid_buf_fv; one clocked expression each) run here as concurrent
-// SVA, and the same properties restated with implications and $past (ita_fv_sva_*, bound
-// into each wrapper) run beside them. The bench drives each wrapper with random inputs that
-// keep the wrappers' input assumptions (Verilator checks an assumption like an assertion, so
-// a bench that broke one would fail), with random resets, for +cycles core cycles, for the
-// parameter values of the proofs and a few more (arbiter N = 1, 4, 5, 8; credit counter
-// MAX = 1, 5, 32; FIFO D = 2, 4, 8; skid buffer W = 4). Any failing property stops the run
-// with an assertion error. The bench also checks that the interesting states were reached
-// (the arbiters' starvation bound, empty credit counters, full FIFOs and a full skid buffer,
-// tracked FIFO entries read), so that the run is not vacuous.
+// ita_sync_fifo_fv, ita_skid_buf_fv, ita_async_fifo_fv, ita_ram_fifo_fv, ita_ta_front_fv)
+// run here as assertions, and the same properties restated with implications and $past
+// (ita_fv_sva_*, bound into each wrapper) run beside them. Random inputs keep the wrappers'
+// input assumptions (Verilator checks an assumption like an assertion), with random resets,
+// for +cycles core cycles: arbiter N = 1, 4, 5, 8; credit counter MAX = 1, 5, 32; FIFO D =
+// 2, 4, 8; skid buffer W = 4; dual-clock FIFOs of 4 entries (port to core clock) and of 8
+// with commit and rewind (core to control clock), reset now and then; RAM FIFOs of 4 and 8
+// entries (fill sweep; head in the RAM's register); front ends in each claim mode. A failing
+// property stops the run. The bench also checks that the interesting states were reached
+// (arbiter bounds, empty counters, full FIFOs, tracked entries read, claims, direct
+// answers), so that the run is not vacuous.
 //   +seed=N  +cycles=N
 module ita_tb_common_fv;
 
@@ -25,6 +26,8 @@ module ita_tb_common_fv;
   logic clk = 1'b0;
   logic rst_n;
   always #800 clk = ~clk;  // 625 MHz (time unit 1 ps, set by the bench's flags)
+  always #1280 pclk = ~pclk;  // 390.625 MHz
+  always #2500 cclk = ~cclk;  // 200 MHz
 
   logic [ARB_N-1:0] arb_req;
   logic arb_take;
@@ -52,6 +55,45 @@ module ita_tb_common_fv;
   logic sk_valid;
   logic sk_ready;
   logic [3:0] sk_data;
+  // Dual-clock FIFOs: clocks of the core (625 MHz), a port (390.625 MHz) and control
+  // (200 MHz); each side's reset is the bench's, held for several cycles of the slower clock.
+  logic pclk = 1'b0;
+  logic cclk = 1'b0;
+  logic af_rst_n;
+  logic af0_wvalid;
+  logic [1:0] af0_wdata;
+  logic af0_rready;
+  logic af1_wvalid;
+  logic [3:0] af1_wdata;
+  logic af1_commit;
+  logic af1_rewind;
+  logic af1_rready;
+  logic af_mark;
+  // RAM FIFOs
+  logic rf0_push;
+  logic [2:0] rf0_data;
+  logic rf0_pop;
+  logic rf1_push;
+  logic [2:0] rf1_data;
+  logic rf1_pop;
+  logic rf2_push;
+  logic [2:0] rf2_data;
+  logic rf2_pop;
+  // Table-access front ends
+  logic ta_own;
+  logic [1:0] ta_tag;
+  logic ta_wr;
+  logic [1:0] ta_fields;
+  logic ta_direct;
+  logic ta_direct_err;
+  logic [1:0] ta_direct_rdata;
+  logic ta_active;
+  logic ta_err;
+  logic [1:0] ta_s1;
+  logic [1:0] ta_rdata;
+  logic ta0_serve;
+  logic ta1_serve;
+  logic ta2_serve;
 
   ita_rr_arb_fv #(
       .N(ARB_N)
@@ -163,6 +205,221 @@ module ita_tb_common_fv;
       .i_mark (sf_mark)
   );
 
+
+  // Dual-clock FIFO, four entries, port clock to core clock
+  ita_async_fifo_fv #(
+      .W  (2),
+      .AW (2),
+      .PKT(1'b0)
+  ) u_af0 (
+      .i_wclk   (pclk),
+      .i_rclk   (clk),
+      .i_rst_n  (af_rst_n),
+      .i_wvalid (af0_wvalid),
+      .i_wdata  (af0_wdata),
+      .i_wcommit(1'b0),
+      .i_wrewind(1'b0),
+      .i_rready (af0_rready),
+      .i_mark   (af_mark)
+  );
+
+  // Dual-clock FIFO with commit and rewind, eight entries, core clock to control clock
+  ita_async_fifo_fv #(
+      .W  (4),
+      .AW (3),
+      .PKT(1'b1)
+  ) u_af1 (
+      .i_wclk   (clk),
+      .i_rclk   (cclk),
+      .i_rst_n  (af_rst_n),
+      .i_wvalid (af1_wvalid),
+      .i_wdata  (af1_wdata),
+      .i_wcommit(af1_commit),
+      .i_wrewind(af1_rewind),
+      .i_rready (af1_rready),
+      .i_mark   (af_mark)
+  );
+
+  // RAM FIFOs: output buffer, free list with the fill sweep, head in the RAM's register
+  ita_ram_fifo_fv #(
+      .W       (3),
+      .D       (4),
+      .FILL    (1'b0),
+      .HEAD_RAM(1'b0)
+  ) u_rf0 (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_push     (rf0_push),
+      .i_push_data(rf0_data),
+      .i_pop      (rf0_pop),
+      .i_mark     (sf_mark)
+  );
+
+  ita_ram_fifo_fv #(
+      .W       (3),
+      .D       (8),
+      .FILL    (1'b1),
+      .HEAD_RAM(1'b0)
+  ) u_rf1 (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_push     (rf1_push),
+      .i_push_data(rf1_data),
+      .i_pop      (rf1_pop),
+      .i_mark     (sf_mark)
+  );
+
+  ita_ram_fifo_fv #(
+      .W       (3),
+      .D       (4),
+      .FILL    (1'b0),
+      .HEAD_RAM(1'b1)
+  ) u_rf2 (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_push     (rf2_push),
+      .i_push_data(rf2_data),
+      .i_pop      (rf2_pop),
+      .i_mark     (sf_mark)
+  );
+
+  // Table-access front ends: pulse claim, level claim with direct answers, direct only
+  ita_ta_front_fv #(
+      .CLAIM (1),
+      .WAIT  (4),
+      .DIRECT(1'b0)
+  ) u_ta0 (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_own         (ta_own),
+      .i_tag         (ta_tag),
+      .i_wr          (ta_wr),
+      .i_fields      (ta_fields),
+      .i_direct      (1'b0),             // ignored without DIRECT (the cell asserts it is low)
+      .i_direct_err  (ta_direct_err),
+      .i_direct_rdata(ta_direct_rdata),
+      .i_active      (ta_active),
+      .i_serve       (ta0_serve),
+      .i_err         (ta_err),
+      .i_s1_fields   (ta_s1),
+      .i_rdata       (ta_rdata)
+  );
+
+  ita_ta_front_fv #(
+      .CLAIM (2),
+      .WAIT  (16),
+      .DIRECT(1'b1)
+  ) u_ta1 (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_own         (ta_own),
+      .i_tag         (ta_tag),
+      .i_wr          (ta_wr),
+      .i_fields      (ta_fields),
+      .i_direct      (ta_direct),
+      .i_direct_err  (ta_direct_err),
+      .i_direct_rdata(ta_direct_rdata),
+      .i_active      (ta_active),
+      .i_serve       (ta1_serve),
+      .i_err         (ta_err),
+      .i_s1_fields   (ta_s1),
+      .i_rdata       (ta_rdata)
+  );
+
+  ita_ta_front_fv #(
+      .CLAIM (0),
+      .WAIT  (4),
+      .DIRECT(1'b1)
+  ) u_ta2 (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_own         (ta_own),
+      .i_tag         (ta_tag),
+      .i_wr          (ta_wr),
+      .i_fields      (ta_fields),
+      .i_direct      (ta_direct),
+      .i_direct_err  (ta_direct_err),
+      .i_direct_rdata(ta_direct_rdata),
+      .i_active      (ta_active),
+      .i_serve       (ta2_serve),
+      .i_err         (ta_err),
+      .i_s1_fields   (ta_s1),
+      .i_rdata       (ta_rdata)
+  );
+
+  bind ita_async_fifo_fv ita_fv_sva_async_fifo #(
+      .W  (W),
+      .AW (AW),
+      .PKT(PKT),
+      .CW (CW)
+  ) u_sva (
+      .i_wclk  (i_wclk),
+      .i_rclk  (i_rclk),
+      .i_rst_n (i_rst_n),
+      .i_check (check),
+      .i_wr    (wr),
+      .i_wdata (i_wdata),
+      .i_commit(commit),
+      .i_rewind(rewind),
+      .i_pop   (pop),
+      .i_rd    (rd),
+      .i_rvalid(rvalid),
+      .i_rdata (rdata),
+      .i_wfree (wfree),
+      .i_rlevel(rlevel),
+      .i_occ   (occ),
+      .i_spec  (spec_r)
+  );
+
+  bind ita_ram_fifo_fv ita_fv_sva_ram_fifo #(
+      .W       (W),
+      .D       (D),
+      .FILL    (FILL),
+      .HEAD_RAM(HEAD_RAM),
+      .AW      (AW)
+  ) u_sva (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (push),
+      .i_push_data(push_data),
+      .i_pop      (i_pop),
+      .i_head_vld (head_vld),
+      .i_head     (head),
+      .i_count    (count),
+      .i_init_done(init_done)
+  );
+
+  bind ita_ta_front_fv ita_fv_sva_ta_front #(
+      .TGW   (TGW),
+      .FW    (FW),
+      .RW    (RW),
+      .CLAIM (CLAIM),
+      .DIRECT(DIRECT)
+  ) u_sva (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_own       (i_own),
+      .i_direct    (direct),
+      .i_tag       (i_tag),
+      .i_wr        (i_wr),
+      .i_fields    (i_fields),
+      .i_direct_err(i_direct_err),
+      .i_serve     (i_serve),
+      .i_err       (i_err),
+      .i_waiting   (waiting),
+      .i_rdata     (i_rdata),
+      .i_pend      (pend),
+      .i_o_wr      (wr),
+      .i_o_fields  (fields),
+      .i_cap_tag   (m_tag_r),
+      .i_cap_wr    (m_wr_r),
+      .i_claim     (claim),
+      .i_rsp_vld   (rsp_vld),
+      .i_rsp_tag   (rsp_tag),
+      .i_rsp_err   (rsp_err),
+      .i_rsp_rdata (rsp_rdata)
+  );
+
   // The restated properties, in every wrapper instance
   bind ita_skid_buf_fv ita_fv_sva_skid_buf #(
       .W(W)
@@ -229,6 +486,14 @@ module ita_tb_common_fv;
   int unsigned seen_sf_full = 0;
   int unsigned seen_sf_pair = 0;
   int unsigned owed = 0;
+  int unsigned seen_af0_full = 0;
+  int unsigned seen_af1_full = 0;
+  int unsigned seen_af_mark = 0;
+  int unsigned seen_rf1_full = 0;
+  int unsigned seen_rf2_full = 0;
+  int unsigned seen_ta0_claim = 0;
+  int unsigned seen_ta1_claim = 0;
+  int unsigned seen_ta2_rsp = 0;
 
   // Stimulus: drawn on the falling edge, so every input is stable at the rising edge.
   task automatic drive(int unsigned phase);
@@ -271,7 +536,66 @@ module ita_tb_common_fv;
       sk_data  = 4'($urandom);
     end
     sk_ready = ($urandom % 100) < ((phase % 3 == 0) ? 100 : (phase % 3 == 1) ? 30 : 70);
+    // Core-clock sides of the dual-clock FIFOs
+    af0_rready = ($urandom % 100) < ((phase % 2 == 0) ? 20 : 90);
+    af1_wvalid = ($urandom % 100) < ((phase % 2 == 0) ? 70 : 20);
+    af1_wdata = 4'($urandom);
+    af1_commit = ($urandom % 4) == 0;
+    af1_rewind = ($urandom % 16) == 0;
+    af_mark = ($urandom % 6) == 0;
+    // RAM FIFOs: pops only with a head, pushes only with room, none in the fill sweep.
+    rf0_pop = u_rf0.head_vld && (($urandom % 100) < ((phase % 2 == 0) ? 30 : 80));
+    rf0_push = ((32'(u_rf0.count) < 4) || rf0_pop) && (($urandom % 100) < 60);
+    rf0_data = 3'($urandom);
+    rf1_pop = u_rf1.head_vld && (($urandom % 100) < ((phase % 2 == 0) ? 20 : 85));
+    rf1_push = u_rf1.init_done && ((32'(u_rf1.count) < 8) || rf1_pop) &&
+        (($urandom % 100) < ((phase % 2 == 0) ? 40 : 80));
+    rf1_data = 3'($urandom);
+    rf2_pop = u_rf2.head_vld && (($urandom % 100) < ((phase % 2 == 0) ? 30 : 90));
+    rf2_push = ((32'(u_rf2.count) < 4) || rf2_pop) && (($urandom % 100) < 70);
+    rf2_data = 3'($urandom);
+    // Table-access front ends: a serve only while pending; no direct request in the cycle
+    // after a serve.
+    ta_own = ($urandom % 100) < ((phase % 3 == 0) ? 3 : 15);
+    ta_tag = 2'($urandom);
+    ta_wr = $urandom % 2;
+    ta_fields = 2'($urandom);
+    ta_direct = (($urandom % 2) == 0) && !u_ta1.x1_vld_r && !u_ta2.x1_vld_r;
+    ta_direct_err = ($urandom % 4) == 0;
+    ta_direct_rdata = 2'($urandom);
+    ta_active = ($urandom % 10) != 0;
+    ta_err = ($urandom % 5) == 0;
+    ta_s1 = 2'($urandom);
+    ta_rdata = 2'($urandom);
+    ta0_serve = u_ta0.m_pend_r && (($urandom % 100) < ((phase % 3 == 0) ? 2 : 30));
+    ta1_serve = u_ta1.m_pend_r && (($urandom % 100) < ((phase % 3 == 0) ? 2 : 30));
+    ta2_serve = 1'b0;
   endtask
+
+  // Port-clock and control-clock sides of the dual-clock FIFOs, drawn at their clocks'
+  // falling edges.
+  always @(negedge pclk) begin
+    af0_wvalid <= ($urandom % 100) < 60;
+    af0_wdata  <= 2'($urandom);
+  end
+
+  always @(negedge cclk) begin
+    af1_rready <= ($urandom % 100) < 50;
+  end
+
+  // Their reset: at the start and now and then, 20 to 40 ns long (four to eight cycles of
+  // the control clock).
+  initial begin
+    af_rst_n = 1'b0;
+    #30000;
+    af_rst_n = 1'b1;
+    forever begin
+      #(64'd1000000 + 64'($urandom % 2000000));
+      af_rst_n = 1'b0;
+      #(64'd20000 + 64'($urandom % 20000));
+      af_rst_n = 1'b1;
+    end
+  end
 
   initial begin
     int unsigned seed;
@@ -287,6 +611,9 @@ module ita_tb_common_fv;
     sk_valid = 1'b0;
     arb4_req = '0;
     drive(0);
+    // Nothing offered to the cells whose rules read their state until reset has set it.
+    {rf0_push, rf0_pop, rf1_push, rf1_pop, rf2_push, rf2_pop} = '0;
+    {ta_own, ta_direct, ta0_serve, ta1_serve} = '0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -324,6 +651,14 @@ module ita_tb_common_fv;
         if (u_cc.count == '0) seen_cc_empty++;
         if (32'(u_sf.count) == SF_D) seen_sf_full++;
         if (u_sf.t2_done_r && !u_sf.t2_in_r) seen_sf_pair++;
+        if (u_af0.wfull) seen_af0_full++;
+        if (u_af1.wfull) seen_af1_full++;
+        if (u_af0.mark_out_r && u_af1.mark_out_r) seen_af_mark++;
+        if (32'(u_rf1.count) == 8) seen_rf1_full++;
+        if (32'(u_rf2.count) == 4) seen_rf2_full++;
+        if (u_ta0.claim) seen_ta0_claim++;
+        if (u_ta1.claim) seen_ta1_claim++;
+        if (u_ta2.rsp_vld) seen_ta2_rsp++;
       end
     end
     $display("ita_tb_common_fv: cycles at the arbiter bound %0d, credit counter empty %0d,",
@@ -334,9 +669,16 @@ module ita_tb_common_fv;
              seen_wait8_max, seen_cc32_empty);
     $display("ita_tb_common_fv: D = 8 FIFO full %0d, skid buffer holding two %0d", seen_sf8_full,
              seen_skid_two);
+    $display("ita_tb_common_fv: dual-clock FIFOs full %0d and %0d, marks read out %0d,",
+             seen_af0_full, seen_af1_full, seen_af_mark);
+    $display("ita_tb_common_fv: RAM FIFOs full %0d and %0d, front-end claims %0d and %0d,",
+             seen_rf1_full, seen_rf2_full, seen_ta0_claim, seen_ta1_claim);
+    $display("ita_tb_common_fv: direct answers %0d", seen_ta2_rsp);
     if (seen_wait_max == 0 || seen_cc_empty == 0 || seen_sf_full == 0 || seen_sf_pair == 0 ||
         seen_wait8_max == 0 || seen_cc32_empty == 0 || seen_sf8_full == 0 ||
-        seen_skid_two == 0) begin
+        seen_skid_two == 0 || seen_af0_full == 0 || seen_af1_full == 0 || seen_af_mark == 0 ||
+        seen_rf1_full == 0 || seen_rf2_full == 0 || seen_ta0_claim == 0 ||
+        seen_ta1_claim == 0 || seen_ta2_rsp == 0) begin
       $display("TEST FAILED: a state of interest was never reached");
       $fatal(1);
     end

@@ -1,5 +1,5 @@
-# The formal wrappers of dv/formal (ita_rr_arb, ita_credit_cnt, ita_sync_fifo, ita_skid_buf)
-# run as concurrent SVA in Verilator, beside the same properties restated with implications,
+# The formal wrappers of dv/formal (ita_rr_arb, ita_credit_cnt, ita_sync_fifo, ita_skid_buf,
+# ita_async_fifo, ita_ram_fifo, ita_ta_front) run as concurrent SVA in Verilator, beside the same properties restated with implications,
 # with random stimulus that keeps their assumptions. The cells do not depend on the
 # configuration: one configuration is enough.
 TB_NAMES += common_fv
