@@ -89,6 +89,40 @@ commit and rewind) for data, ``ita_cdc_handshake`` for requests, responses and q
 configuration, ``ita_sync_2ff`` for levels (pause, interrupt, enables). No other signal
 crosses a domain.
 
+Common cells
+------------
+
+``rtl/common`` holds the cells that every unit shares; they import no switch package and
+take their widths by parameter. Beside the crossings above and the RAM wrappers
+(``ita_ram_1p``, ``ita_ram_1r1w``, ``ita_ram_2c``): ``ita_sync_fifo`` (flop FIFO),
+``ita_ram_fifo`` (FIFO on a one-read one-write RAM, with a fill sweep for free lists; its
+head a two-entry output buffer of flops, or with ``HEAD_RAM`` = 1 the RAM's read register),
+``ita_skid_buf``, ``ita_rr_arb``, ``ita_credit_cnt``, ``ita_ta_front`` and ``ita_tap_reg``.
+
+``ita_ta_front`` is the table-access front end of a unit: it captures a request the unit
+owns with the unit's decoded fields, holds it pending until the unit serves it (a new request
+replaces one still pending), counts its wait and claims a slot after ``TA_CLAIM_WAIT``
+cycles (``CLAIM_PULSE``: one cycle, again every ``TA_CLAIM_WAIT`` cycles of waiting, as the
+prefix engine and the resolver stall their input; ``CLAIM_LEVEL``: held from the claim time
+after the capture until served, as the buffer manager, the replicator and the dispatcher's
+next-hop table use it), and answers two cycles after the serve cycle with the read data of
+the cycle after it, or at once for a request the unit answers directly (the aggregator's
+status, the dispatcher's next-hop writes). The prefix engine, the resolver, the buffer
+manager's cell, link and status tables, the replicator, the dispatcher and the aggregator use
+it; the exact-match engine, the queue manager, the scheduler, the observability unit and the
+buffer manager's admission tables keep front ends of their own. ``ita_tap_reg`` registers a
+one-cycle record tap (a packet-trace tap) from one or more sources in priority order, valid
+bit with reset and record with an enable; the buffer manager, the resolver and the aggregator
+register their trace taps with it.
+
+SymbiYosys proves ``ita_rr_arb``, ``ita_credit_cnt``, ``ita_sync_fifo``, ``ita_skid_buf``,
+``ita_ram_fifo`` (depth 4, both heads, with and without the fill sweep), ``ita_ta_front``
+(each claim mode) and, in multiclock mode with both clocks free, ``ita_async_fifo``: every
+property, ordering included, for two entries with and without packet commit; occupancy, full
+and empty for four entries, whose ordering is checked to a bounded depth only (``make
+formal``, ``dv/formal``; the same properties run as concurrent SVA in the Verilator bench
+``common_fv``).
+
 Units and the path of a packet
 ------------------------------
 

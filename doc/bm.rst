@@ -10,15 +10,21 @@ zero. It owns the packet buffer, the two free lists, the link RAM (cell -> next 
 frame) and the reference RAM. Top module ``ita_bm`` (``rtl/bm/``), parameter ``CFG``.
 
 Files: ``ita_bm_pkg.sv`` (constants, internal types, table layouts), ``ita_bm.sv`` (top:
-banks, link RAM, free lists, FIFOs, event merge), ``ita_bm_align.sv`` (frame realignment),
+input slice, frame-record and descriptor FIFOs, trace taps, event merge),
+``ita_bm_store.sv`` (cell storage: banks with their access select, free lists, link RAM,
+the cell shadow assertions), ``ita_bm_release.sv`` (return of cells: walk queue, reference
+counts, release queue, walker), ``ita_bm_align.sv`` (frame realignment),
 ``ita_bm_write.sv`` (cell collection, allocation, linking, frame records), ``ita_bm_arb.sv``
 (bank arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join),
 ``ita_bm_enq.sv`` (enqueue stage: round robin, admission decision), ``ita_bm_adm_cfg.sv``
 (admission configuration and its tables), ``ita_bm_ref.sv`` (reference counts, final FIFO),
-``ita_bm_walk.sv`` (return of dropped and released frames' cells), ``ita_bm_ta.sv`` (table
+``ita_bm_walk.sv`` (the walker of cell chains), ``ita_bm_ta.sv`` (table access of the cells,
+links and status, on the common table-access front end ``ita_ta_front``: capture, pending
+flag, claim from ``BM_TA_WAIT`` cycles after the capture, response two cycles after the
 access), ``ita_bm_hold.sv`` (read hold towards the editor, wait bounds). The free lists and
 the RAM-sized queues are the common cell ``ita_ram_fifo`` (first-word-fall-through FIFO on a
-one-read one-write RAM, with an optional fill sweep for free lists).
+one-read one-write RAM, with an optional fill sweep for free lists); the trace taps are
+registered by the common cell ``ita_tap_reg``.
 
 Function
 --------
@@ -839,3 +845,8 @@ The project's BM/QM testbench (``make test TB=bmqm`` and ``TB=bmqm_pd``, written
 engineer from this chapter; its runs are described in the test plan's buffer-manager chapter)
 covers reset in the middle of traffic and the bank rules; the top-level tests run the unit in
 the whole switch. Not run: coverage measurement, formal proofs of this unit.
+
+This revision (the unit split by function into ``ita_bm``, ``ita_bm_store`` and
+``ita_bm_release``; the table-access front end and the trace-tap registers as common cells):
+``make test TB=bmqm`` in both configurations, 32 of 32 runs pass; Verilator ``-Wall`` and
+slang on both tops: clean.

@@ -241,7 +241,7 @@ Structure
        ``o_evt_drop_ing``
    * - ``ita_ing_tbl``
      - core
-     - ``TBL_ING_PORT`` responses
+     - ``TBL_ING_PORT`` responses (common front end ``ita_ta_front``, direct answers)
 
 Source side
 -----------

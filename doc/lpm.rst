@@ -11,7 +11,9 @@ nodes and committed by one atomic entry write (pointer swap). Top module ``ita_l
 
 Files: ``ita_lpm_pkg.sv`` (stride, levels, node pools, entry layout), ``ita_lpm.sv`` (roots,
 pipeline, drain status, init sweep), ``ita_lpm_level.sv`` (one level: its RAM, the entry
-decode and the next address), ``ita_lpm_ta.sv`` (table access, slot claim, responses).
+decode and the next address), ``ita_lpm_ta.sv`` (table access: request checks and service, on the common table-access front
+end ``ita_ta_front``, which holds the capture, the pending flag, the wait count, the slot
+claim every ``TA_CLAIM_WAIT`` cycles of waiting and the registered response).
 
 Interfaces
 ----------

@@ -12,7 +12,7 @@ order and their copies in a fixed order, so the copies reach every port in frame
 module ``ita_mcr`` (``rtl/mcr/``), parameter ``CFG``.
 
 Files: ``ita_mcr_pkg.sv`` (constants, internal types, table layouts), ``ita_mcr.sv`` (top:
-frame FIFO, list RAM, table access, events), ``ita_mcr_expand.sv`` (candidate issue and copy
+frame FIFO, list RAM, table access on the common front end ``ita_ta_front``, events), ``ita_mcr_expand.sv`` (candidate issue and copy
 building pipeline).
 
 Which frames come here

@@ -18,14 +18,14 @@ beats and the port clocks; the CPU port's frames get the trap header. See `Edito
 
 Files: ``ita_ped_pkg.sv`` (stage record, FIFO entry types, rate rule, trap header layout,
 descriptor check, next-hop rewrite half, edit plan), ``ita_ped.sv`` (top: read arbitration,
-read tag pipeline, next-hop table and its table access), ``ita_ped_side.sv`` (side RAM of
+read tag pipeline, next-hop table and its table access on the common front end
+``ita_ta_front``), ``ita_ped_side.sv`` (side RAM of
 the descriptors), ``ita_ped_txev.sv`` (transmit
 event merge, drop event queue, transmit trace table and record), ``ita_ped_rdctx.sv``
 (read context of one port), ``ita_ped_edit.sv`` (editor: IP edits, plan RAM, header
 snapshot, rotator, merge, rebuilt header), ``ita_ped_hdr.sv`` (rebuilt part of the
 header), ``ita_ped_disp.sv``
 (dispatcher), ``ita_ped_eport.sv`` (egress path of one port and its transmit records),
-``ita_ped_egq.sv`` (Lab-min core-side egress FIFO on a RAM, its read register the head),
 ``ita_ped_nh_ram.sv`` (one half of the next-hop table), ``ita_ped_gearbox.sv`` (core
 width to 64 bits, trap header insertion), ``ita_ped_tx.sv`` (transmit side in the port
 clock, transmit record).
@@ -368,7 +368,8 @@ Credits and line rate
   four words in it are about 10 bytes per cycle against the 5 bytes per cycle a port
   drains. ``eg_words(CFG)`` is two cells, at least four words; where a cell
   has four or more words (Lab-min) it is ``EG_RAM_WORDS`` = 16 words (four cells), so that
-  the FIFO is a RAM array (``ita_ped_egq`` on ``ita_ram_1r1w``) of a depth that the RAM
+  the FIFO is a RAM array (the common ``ita_ram_fifo`` with ``HEAD_RAM`` = 1, on
+  ``ita_ram_1r1w``) of a depth that the RAM
   wrapper maps into register-file tiles, instead of eight words of flops and their read
   multiplexer; the larger credit count only adds slack to the round trip (the RAM FIFO's
   one cycle more from write to head included).
@@ -427,7 +428,8 @@ manager delays every grant that would have come in its cycle by one cycle (at mo
      - 1 (Edge-switch), 2 (Lab-min)
      - FIFO head, from which the gearbox selects the beat: first-word fall-through of the
        flop FIFO (Edge-switch); on Lab-min the read register of the FIFO's RAM
-       (``ita_ped_egq``), which reads a word in the cycle after its write; 1 beat per cycle
+       (``ita_ram_fifo``, ``HEAD_RAM`` = 1), which reads a word in the cycle after its
+       write; 1 beat per cycle
        after, a popped word's successor in the next cycle
    * - commit to first beat visible in the port clock
      - 1 core cycle + 3 to 4 port cycles
@@ -494,11 +496,11 @@ Edge-switch) into the transmit FIFO RAM. None of them holds more than one 14-bit
 Storage
 -------
 
-All FIFOs but one are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
+All FIFOs are common cells; the transmit FIFO's RAM is ``ita_ram_2c`` inside
 ``ita_async_fifo``, and so is the transmit record crossing's; the Lab-min core-side egress
-FIFO is ``ita_ped_egq``, a ``ita_ram_1r1w`` of 16 words whose read register is the FIFO head
-(the gearbox selects its beats from it; no output buffer of flops); the others are flop
-FIFOs (``ita_sync_fifo``).
+FIFO is ``ita_ram_fifo`` with ``HEAD_RAM`` = 1, a ``ita_ram_1r1w`` of 16 words whose read
+register is the FIFO head (the gearbox selects its beats from it; no output buffer of
+flops); the others are flop FIFOs (``ita_sync_fifo``).
 
 .. list-table::
    :header-rows: 1
@@ -1093,8 +1095,9 @@ only). ``ita_ped_edit``: slot port in range, the merge never needs a word the co
 not keep (``a_msel_prev2``), slot credits one-hot and never with a written word, no bubble
 as a first slot, a plan RAM entry never written while its frame has slots to come
 (``a_plan_free``) and every slot of a sent frame reading an entry in use (``a_plan_live``;
-the flags behind both exist in simulation only). ``ita_ped_egq``: no pop without a head, no
-push into a full FIFO, count equal to the words held, head stable until popped.
+the flags behind both exist in simulation only). ``ita_ram_fifo`` (``HEAD_RAM`` = 1): no pop
+without a head, no push into a full FIFO, count equal to the words held, head stable until
+popped.
 ``ita_ped_eport``: no credit taken with none left.
 ``ita_ped_disp``: write strobe one-hot, port in range. ``ita_ped_eport``: egress FIFO never
 overflows, credits plus occupancy never exceed the depth, header FIFO never overflows (CPU),
@@ -1121,7 +1124,7 @@ What was run
 ------------
 
 This revision (Lab-min size: the core-side egress FIFO's head from its RAM's read register
-(``ita_ped_egq``); the editor's plan, header snapshot and previous words in RAMs at the
+(then ``ita_ped_egq``, now the common ``ita_ram_fifo`` with ``HEAD_RAM`` = 1); the editor's plan, header snapshot and previous words in RAMs at the
 frame's entry of its port; the descriptors' side fields in the side RAM until the frame's
 first read (``ita_ped_side``); descriptor fields, pointers and counters in the
 configuration's bits; a trap

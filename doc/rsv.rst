@@ -10,7 +10,9 @@ descriptor into copies (see its chapter), the editor applies the rewrite instruc
 next hop's rewrite half. Top module ``ita_rsv`` (``rtl/rsv/``), parameter ``CFG``.
 
 Files: ``ita_rsv_pkg.sv`` (table layouts, packet record), ``ita_rsv.sv`` (pipeline, EM and LPM
-interfaces), ``ita_rsv_tables.sv`` (the tables, their table access and init sweep),
+interfaces, the trace taps registered by the common cell ``ita_tap_reg``),
+``ita_rsv_tables.sv`` (the tables, their write registers, their table access on the common
+front end ``ita_ta_front`` and init sweep),
 ``ita_rsv_resolve.sv`` (precedence, combinational).
 
 Receive enable is not applied here: the ingress aggregator drops frames of a port whose
@@ -472,8 +474,11 @@ group table (only when EM lookups were issued) at stage 9, one read each per pac
 init every entry is zero: next-hop action drop, every group empty, every trap bit clear (drop),
 learning off on every port.
 
-Table access: a write executes the cycle after its request (packets never use the write
-ports); VLAN member and untagged bits at or above ``all_ports(CFG)`` are written as 0. ``err``
+Table access: a write is served the cycle after its request (packets never use the write
+ports) and reaches its table's RAM one cycle later through that table's write register
+(enable, address, data), so that no register shared by the tables drives the write address
+and write-mask pins of every tile; the init sweep goes through the same registers, and the
+init-done output rises the cycle after its last write leaves them; VLAN member and untagged bits at or above ``all_ports(CFG)`` are written as 0. ``err``
 = 1 (nothing written) for an index out of range; a VLAN write with a flood group at or above
 ``CFG.NGROUPS``; a next-hop write with a port above the CPU port, a queue at or above
 ``CFG.NQUEUES`` or action 3; a group write with ``rep_base`` at or above ``CFG.REP_ENTRIES``
@@ -482,8 +487,8 @@ above the CPU port or a mirror queue at or above ``CFG.NQUEUES``. A read takes t
 port in a cycle without a packet read of that table; after 16 cycles of waiting the resolver
 raises ``o_ta_stall`` (one cycle, again every 16 cycles) as the exact-match engine does. The
 configuration entry is read the cycle after the request. Every response comes two cycles after
-the access is served. A packet that reads an entry in the cycle it is written gets the old
-entry: configuration writes are not ordered against traffic (route changes are ordered by the
+the access is served. A packet that reads an entry in the cycle its write is served or the
+next gets the old entry: configuration writes are not ordered against traffic (route changes are ordered by the
 prefix engine's commit, see :doc:`lpm`; a next hop is rewritten in place only when the one
 entry write is the whole change).
 
@@ -523,3 +528,12 @@ Checks run
   it. Random traffic was not run on this bench.
 * The top-level tests (``make test TB=top``) are written from this chapter by others; their
   results are in the project's test report and known issues.
+* Table write registers (this revision): the resolver alone in the Edge-switch configuration
+  through placement, ``make synth-unit UNIT=rsv UNIT_STEP=place`` (18,404 cells, 3,580
+  flip-flops): worst setup slack +189.0 ps at the slow corner (WNS 0, TNS 0; worst path from
+  a VLAN-table tile's read-select register to output ``o_lkp_learn``, 15 cells), where the
+  revision before, with the write address and mask driven from the shared capture register,
+  missed by 58.2 ps. The placement ran before the write enable of the port table (the one
+  table whose depth is not a power of two) was qualified by its address bound for the cycles
+  before reset; that qualification was not placed. Lint (Verilator ``-Wall``, slang) of both
+  configurations: clean.
