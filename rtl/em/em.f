@@ -1,4 +1,5 @@
 ita_em_pkg.sv
+ita_em_store.sv
 ita_em_table.sv
 ita_em_cam.sv
 ita_em_access.sv

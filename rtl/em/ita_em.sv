@@ -175,6 +175,9 @@ module ita_em
   logic                      acc_rd_vld;
   em_tbl_e                   acc_rd_tbl;
   logic       [EM_LOC_W-1:0] acc_rd_idx;
+  logic                      acc_rd_nxt_vld;
+  em_tbl_e                   acc_rd_nxt_tbl;
+  logic       [EM_LOC_W-1:0] acc_rd_nxt_idx;
   em_tbl_e                   rdq_tbl;
   logic       [EM_LOC_W-1:0] rdq_idx;
   em_entry_t                 rdq_entry;
@@ -224,6 +227,9 @@ module ita_em
       .o_rd_vld    (acc_rd_vld),
       .o_rd_tbl    (acc_rd_tbl),
       .o_rd_idx    (acc_rd_idx),
+      .o_rd_nxt_vld(acc_rd_nxt_vld),
+      .o_rd_nxt_tbl(acc_rd_nxt_tbl),
+      .o_rd_nxt_idx(acc_rd_nxt_idx),
       .o_rdq_tbl   (rdq_tbl),
       .o_rdq_idx   (rdq_idx),
       .i_rdq_entry (rdq_entry),
@@ -280,39 +286,41 @@ module ita_em
         .CFG(CFG),
         .TBL(t)
     ) u_table (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_h_vld       (any_h),
-        .i_dkey        (key0_h),
-        .i_skey        (i_lkp_skey),
-        .i_h_bkt_sel   (op_age_h),
-        .i_h_bkt       (op_bkt_h),
-        .i_op_r        (op_r),
-        .i_age_c       (op_age_c),
-        .i_age_way_c   (op_way_c),
-        .i_r_vld       (any_r),
-        .i_c_vld       (any_c),
-        .i_dkey_c      (dkey_c_r),
-        .i_skey_c      (skey_c_r),
-        .i_wr_vld      (tw_vld[t]),
-        .i_wr_bucket   (tw_bucket),
-        .i_wr_way      (tw_way),
-        .i_wr_entry    (tw_entry),
-        .i_mrd_re      (acc_rd_vld && acc_rd_tbl == em_tbl_e'(t)),
-        .i_mrd_bucket  (acc_rd_idx[IW-1:EM_WAY_W]),
-        .i_mrd_hit_addr(acc_rd_idx[IW-1:0]),
-        .o_mrd_ways    (t_mrd_ways[t]),
-        .o_mrd_hit     (t_mrd_hit[t]),
-        .i_hit_we      (hit_we[t]),
-        .i_hit_init    (init_busy_r),
-        .i_hit_waddr   (hit_waddr[t]),
-        .i_hit_wdata   (hit_wdata[t]),
-        .o_dres        (t_dres[t]),
-        .o_sres        (t_sres[t]),
-        .o_dbucket_s   (t_dbucket[t]),
-        .o_sbucket_s   (t_sbucket[t]),
-        .o_free_s      (t_free[t]),
-        .o_age_s       (t_age[t])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_h_vld         (any_h),
+        .i_dkey          (key0_h),
+        .i_skey          (i_lkp_skey),
+        .i_h_bkt_sel     (op_age_h),
+        .i_h_bkt         (op_bkt_h),
+        .i_op_r          (op_r),
+        .i_age_c         (op_age_c),
+        .i_age_way_c     (op_way_c),
+        .i_r_vld         (any_r),
+        .i_c_vld         (any_c),
+        .i_dkey_c        (dkey_c_r),
+        .i_skey_c        (skey_c_r),
+        .i_wr_vld        (tw_vld[t]),
+        .i_wr_bucket     (tw_bucket),
+        .i_wr_way        (tw_way),
+        .i_wr_entry      (tw_entry),
+        .i_mrd_nxt       (acc_rd_nxt_vld && acc_rd_nxt_tbl == em_tbl_e'(t)),
+        .i_mrd_nxt_bucket(acc_rd_nxt_idx[IW-1:EM_WAY_W]),
+        .i_mrd_re        (acc_rd_vld && acc_rd_tbl == em_tbl_e'(t)),
+        .i_mrd_bucket    (acc_rd_idx[IW-1:EM_WAY_W]),
+        .i_mrd_hit_addr  (acc_rd_idx[IW-1:0]),
+        .o_mrd_ways      (t_mrd_ways[t]),
+        .o_mrd_hit       (t_mrd_hit[t]),
+        .i_hit_we        (hit_we[t]),
+        .i_hit_init      (init_busy_r),
+        .i_hit_waddr     (hit_waddr[t]),
+        .i_hit_wdata     (hit_wdata[t]),
+        .o_dres          (t_dres[t]),
+        .o_sres          (t_sres[t]),
+        .o_dbucket_s     (t_dbucket[t]),
+        .o_sbucket_s     (t_sbucket[t]),
+        .o_free_s        (t_free[t]),
+        .o_age_s         (t_age[t])
     );
   end
 
@@ -581,7 +589,7 @@ module ita_em
 
   // Index bits above an entry index or a slot index are zero for every access in range.
   logic unused_idx_bits;
-  assign unused_idx_bits = ^{acc_wr_idx, acc_rd_idx, rdq_idx, init_idx};
+  assign unused_idx_bits = ^{acc_wr_idx, acc_rd_idx, acc_rd_nxt_idx, rdq_idx, init_idx};
 
   // -----------------------------------------------------------------------------------------
   // Output registers

@@ -56,6 +56,11 @@ module ita_em_access
     output logic                      o_rd_vld,
     output em_tbl_e                   o_rd_tbl,
     output logic       [EM_LOC_W-1:0] o_rd_idx,
+    // A bucket read that may fire in the next cycle (the held request after this cycle's
+    // capture), for the read addresses registered at the RAM banks
+    output logic                      o_rd_nxt_vld,
+    output em_tbl_e                   o_rd_nxt_tbl,
+    output logic       [EM_LOC_W-1:0] o_rd_nxt_idx,
     output em_tbl_e                   o_rdq_tbl,
     output logic       [EM_LOC_W-1:0] o_rdq_idx,
     input  em_entry_t                 i_rdq_entry,
@@ -156,8 +161,10 @@ module ita_em_access
   always_comb begin
     ta_go = ta_vld_r && i_init_done && !ta_err_r;
     ta_wr_go = ta_go && ta_wr_r && (ta_tgt_r == TGT_ENTRY) && !i_blk;
+    // A bucket read fires in a free slot without a maintenance entry write in its cycle, so
+    // that it reads the table as every write up to the cycle before left it.
     ta_rd_go = ta_go && !ta_wr_r && (ta_tgt_r == TGT_ENTRY) &&
-               ((ta_tbl_r == EMT_CAM) || i_slot_free);
+               ((ta_tbl_r == EMT_CAM) || (i_slot_free && !i_mw_vld));
     ta_serve = ta_vld_r && i_init_done &&
                (ta_err_r || (ta_tgt_r != TGT_ENTRY) || ta_wr_go || ta_rd_go);
     ta_rd_wait = ta_vld_r && !ta_wr_r && !ta_serve;
@@ -169,6 +176,19 @@ module ita_em_access
       ta_vld_r <= 1'b0;
     end else begin
       ta_vld_r <= ta_vld_nxt;
+    end
+  end
+
+  // The request held in the next cycle: a new one replaces the held one.
+  always_comb begin
+    if (own) begin
+      o_rd_nxt_vld = !i_ta_req.wr && (req_tgt == TGT_ENTRY) && (req_tbl != EMT_CAM) && !req_err;
+      o_rd_nxt_tbl = req_tbl;
+      o_rd_nxt_idx = i_ta_req.index[EM_LOC_W-1:0];
+    end else begin
+      o_rd_nxt_vld = ta_rd_wait && (ta_tgt_r == TGT_ENTRY) && (ta_tbl_r != EMT_CAM) && !ta_err_r;
+      o_rd_nxt_tbl = ta_tbl_r;
+      o_rd_nxt_idx = ta_idx_r;
     end
   end
 
@@ -354,7 +374,7 @@ module ita_em_access
 
   a_read_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rd_vld && (o_rd_tbl != EMT_CAM) |-> i_slot_free)
-  else $error("ita_em_access: bucket read fired without a free slot");
+                   o_rd_vld && (o_rd_tbl != EMT_CAM) |-> i_slot_free && !i_mw_vld)
+  else $error("ita_em_access: bucket read fired without a free slot or with an entry write");
 
 endmodule : ita_em_access

@@ -113,6 +113,45 @@ package ita_em_pkg;
     return EM_ENTRY_W - GROUP_W + dest_idx_w(c);
   endfunction
 
+  // Of a stored entry, the destination word (kind and stored index, the low bits) and the key
+  // word above it (valid, static, mirror, copy-to-CPU and key: 64 bits in every configuration).
+  function automatic int unsigned stored_dest_w(cfg_t c);
+    return $bits(em_dest_kind_e) + dest_idx_w(c);
+  endfunction
+
+  function automatic int unsigned stored_key_w(cfg_t c);
+    return stored_entry_w(c) - stored_dest_w(c);
+  endfunction
+
+  // Entry storage of a hash table (ita_em_store): in flops when the table holds at most
+  // RAM_FLOP_MAX_BITS bits (Lab-min), else in RAM banks (Edge-switch).
+  function automatic bit store_in_flops(cfg_t c);
+    return stored_entry_w(c) * EM_WAYS * c.MAC_BUCKETS <= ita_common_pkg::RAM_FLOP_MAX_BITS;
+  endfunction
+
+  // Writes executed before a lookup's stage C that the storage does not yet hold at stage C
+  // and the table forwards from its write registers (the write of stage C's own cycle is
+  // forwarded from the write port in every organization): flops 0 (the flops hold every
+  // write up to the cycle before stage C); RAM banks 2 (a write reaches the banks the cycle
+  // after it executes, and the banks are read at stage R).
+  function automatic int unsigned store_fwd_regs(cfg_t c);
+    return store_in_flops(c) ? 0 : 2;
+  endfunction
+
+  // RAM banks: buckets per bank of the key words (128, the depth of the deepest
+  // register-file tile, so that a bank of one way is one tile) and of the destination words
+  // (512: the RAM map packs four narrow words into one row of such a tile).
+  localparam int unsigned EM_KEY_BANK_D = 128;
+  localparam int unsigned EM_DEST_BANK_D = 512;
+
+  function automatic int unsigned key_bank_d(cfg_t c);
+    return (c.MAC_BUCKETS < EM_KEY_BANK_D) ? c.MAC_BUCKETS : EM_KEY_BANK_D;
+  endfunction
+
+  function automatic int unsigned dest_bank_d(cfg_t c);
+    return (c.MAC_BUCKETS < EM_DEST_BANK_D) ? c.MAC_BUCKETS : EM_DEST_BANK_D;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An entry as stored, in the low stored_entry_w(c) bits (the bits above are zero): the

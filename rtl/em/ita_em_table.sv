@@ -1,20 +1,20 @@
-// ita_em_table: one hash table of the exact-match engine (4-way buckets, two RAM copies).
+// ita_em_table: one hash table of the exact-match engine (4-way buckets).
 //
-// Function: hashes the destination and the source key with hash TBL, reads both buckets
-// (copy 0 for the destination lookup or a maintenance slot, copy 1 for the source lookup; the
-// copies are written together), forwards writes that the RAM read could not see, compares the
-// four ways and returns one registered per-lookup result, and for lane 0 the first invalid
-// way and, for an aging visit, the visited entry's state with its forwarded hit bit. Holds the
-// hit bits of its entries packed into words (bit writes by read-modify-write of the word that
-// each slot reads at stage R); serves table-access reads on copy 0 in idle slots. An entry is
-// stored in stored_entry_w(CFG) bits (index bits no resolvable destination uses left out).
-// Latency: key at stage H (cycle t) -> hash register -> RAM read at stage R (t+1) -> compare
-// at stage C (t+2) -> o_dres/o_sres, o_free, o_age valid at stage S (t+3).
-// Hazards: a RAM read returns the old word when the same cycle writes it, and the compare at
-// stage C sees the RAM as of stage R, so the write executed in stage R's cycle (registered
-// here) and the write executed in stage C's cycle are substituted way by way (their match and
-// attributes), the later one last; hit bits of an aging visit likewise. Writes from stage S
-// on are not seen.
+// Function: hashes the destination and the source key with hash TBL, reads both buckets from
+// its entry storage (ita_em_store: lane 0 for the destination lookup or a maintenance slot,
+// lane 1 for the source lookup), forwards the writes that the storage does not hold yet,
+// compares the four ways and returns one registered per-lookup result, and for lane 0 the
+// first invalid way and, for an aging visit, the visited entry's state with its forwarded hit
+// bit. Holds the hit bits of its entries packed into words (bit writes by read-modify-write of
+// the word that each slot reads at stage R); serves table-access reads on lane 0 in idle slots.
+// An entry is stored in stored_entry_w(CFG) bits (index bits no resolvable destination uses
+// left out).
+// Latency: key at stage H (cycle t) -> bucket read (stage R, t+1) -> compare at stage C (t+2)
+// -> o_dres/o_sres, o_free, o_age valid at stage S (t+3).
+// Hazards: at stage C the storage holds the writes up to cycle t+1-store_fwd_regs(CFG); the
+// later writes up to stage C's own cycle (registered here, and the write port) are
+// substituted way by way (their match and attributes), the latest last; hit bits of an aging
+// visit likewise. Writes from stage S on are not seen.
 // Handshakes: none; the engine's stage valids (i_h_vld, i_r_vld, i_c_vld: lookup or
 // maintenance slot) drive it. Table-access reads (i_mrd_re) come only in free slots.
 module ita_em_table
@@ -49,11 +49,14 @@ module ita_em_table
     input  logic        [      BW-1:0] i_wr_bucket,
     input  logic        [EM_WAY_W-1:0] i_wr_way,
     input  em_entry_t                  i_wr_entry,
-    // Table-access read of copy 0 and of the hit bits (free slots); data the next cycle
+    // Table-access read: one that may fire in the next cycle (stage H, RAM banks), one
+    // firing now (free slots, no write executing); lane 0 and the hit bits, data next cycle
+    input  logic                       i_mrd_nxt,
+    input  logic        [      BW-1:0] i_mrd_nxt_bucket,
     input  logic                       i_mrd_re,
     input  logic        [      BW-1:0] i_mrd_bucket,
     input  logic        [      IW-1:0] i_mrd_hit_addr,
-    output em_entry_t                  o_mrd_ways    [EM_WAYS],
+    output em_entry_t                  o_mrd_ways      [EM_WAYS],
     output logic                       o_mrd_hit,
     // Hit-bit write at stage S (entry of the stage-S slot), or init clear of its word
     input  logic                       i_hit_we,
@@ -112,57 +115,47 @@ module ita_em_table
   assign o_sbucket_s = h_s_r[1];
 
   // -----------------------------------------------------------------------------------------
-  // Stage R: way RAMs, two copies, written together; copy 0 also serves table-access reads
+  // Stage R: entry storage (ita_em_store), lane 0 also serving table-access reads
   // -----------------------------------------------------------------------------------------
-  // The way RAMs store SEW bits of an entry: the index bits that no destination the resolver
-  // can act on uses are left out (ita_em_pkg::stored_entry_w) and read back as zero.
+  // An entry is stored in SEW bits: the index bits that no destination the resolver can act
+  // on uses are left out (ita_em_pkg::stored_entry_w) and read back as zero.
   localparam int unsigned SEW = stored_entry_w(CFG);
 
-  em_entry_t           rdata    [NLKP] [EM_WAYS];
-  logic                re       [NLKP];
-  logic      [ BW-1:0] raddr    [NLKP];
-  // wword: the write as a way RAM stores it; wr_entry: the same as an entry, for forwarding.
+  em_entry_t           rdata    [NLKP][EM_WAYS];
+  logic      [SEW-1:0] sways    [NLKP][EM_WAYS];
+  // wword: the write as the storage holds it; wr_entry: the same as an entry, for forwarding.
   logic      [SEW-1:0] wword;
   em_entry_t           wr_entry;
 
   assign wword    = SEW'(entry_pack(CFG, i_wr_entry));
   assign wr_entry = entry_unpack(CFG, EM_ENTRY_W'(wword));
 
-  // A way RAM small enough to be built from flops (at most RAM_FLOP_MAX_BITS) is read in every
-  // cycle: there a read costs nothing and a read enable would cost a multiplexer per bit of
-  // the read register. Its read data are used only in the cycle after a lookup, a slot or a
-  // table-access read, and those always read.
-  localparam bit RD_ALWAYS = (SEW * CFG.MAC_BUCKETS) <= ita_common_pkg::RAM_FLOP_MAX_BITS;
+  ita_em_store #(
+      .CFG(CFG)
+  ) u_store (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_h_vld      (i_h_vld),
+      .i_h_bkt      (h_nxt),
+      .i_mrd_nxt    (i_mrd_nxt),
+      .i_mrd_nxt_bkt(i_mrd_nxt_bucket),
+      .i_r_vld      (i_r_vld),
+      .i_r_bkt      (h_r),
+      .i_mrd_bkt    (i_mrd_bucket),
+      .i_wr_vld     (i_wr_vld),
+      .i_wr_bucket  (i_wr_bucket),
+      .i_wr_way     (i_wr_way),
+      .i_wr_word    (wword),
+      .o_ways       (sways)
+  );
 
   always_comb begin
-    re[0]    = RD_ALWAYS || i_r_vld || i_mrd_re;
-    raddr[0] = i_r_vld ? h_r[0] : i_mrd_bucket;
-    re[1]    = RD_ALWAYS || i_r_vld;
-    raddr[1] = h_r[1];
-  end
-
-  for (genvar c = 0; c < NLKP; c++) begin : g_copy
-    for (genvar w = 0; w < EM_WAYS; w++) begin : g_way
-      logic           we;
-      logic [SEW-1:0] rword;
-      assign we = i_wr_vld && (i_wr_way == EM_WAY_W'(w));
-      ita_ram_1r1w #(
-          .W(SEW),
-          .D(CFG.MAC_BUCKETS)
-      ) u_ram (
-          .i_clk  (i_clk),
-          .i_re   (re[c]),
-          .i_raddr(raddr[c]),
-          .o_rdata(rword),
-          .i_we   (we),
-          .i_waddr(i_wr_bucket),
-          .i_wdata(wword)
-      );
-      assign rdata[c][w] = entry_unpack(CFG, EM_ENTRY_W'(rword));
+    for (int l = 0; l < NLKP; l++) begin
+      for (int w = 0; w < EM_WAYS; w++) begin
+        rdata[l][w] = entry_unpack(CFG, EM_ENTRY_W'(sways[l][w]));
+      end
     end
   end
-
-  assign o_mrd_ways = rdata[0];
 
   // Hit bits, packed HWW entries (HWW / 4 buckets) to a word. A bit write is a read-modify-
   // write: every lookup or slot reads the word of its bucket at stage R (the source lane's
@@ -285,30 +278,69 @@ module ita_em_table
     end
   end
 
-  // The write executed in stage R's cycle, for forwarding at stage C.
-  logic                     wd1_vld_r;
-  logic      [      BW-1:0] wd1_bucket_r;
-  logic      [EM_WAY_W-1:0] wd1_way_r;
-  logic      [     SEW-1:0] wd1_word_r;
-  em_entry_t                wd1_entry;
+  // Writes for forwarding at stage C: source 0 is the write executing this cycle, source k
+  // (1 to NFWD) the write executed k cycles ago, kept in registers; the storage holds, at
+  // stage C, every write older than source NFWD (ita_em_pkg::store_fwd_regs).
+  localparam int unsigned NFWD = store_fwd_regs(CFG);
+  localparam int unsigned NFS = NFWD + 1;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wd1_vld_r <= 1'b0;
-    end else begin
-      wd1_vld_r <= i_wr_vld;
+  logic                     fs_vld   [NFS];
+  logic      [      BW-1:0] fs_bucket[NFS];
+  logic      [EM_WAY_W-1:0] fs_way   [NFS];
+  logic      [     SEW-1:0] fs_word  [NFS];
+  em_entry_t                fs_entry [NFS];
+
+  assign fs_vld[0]    = i_wr_vld;
+  assign fs_bucket[0] = i_wr_bucket;
+  assign fs_way[0]    = i_wr_way;
+  assign fs_word[0]   = wword;
+
+  for (genvar k = 1; k < NFS; k++) begin : g_fwd_reg
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fs_vld[k] <= 1'b0;
+      end else begin
+        fs_vld[k] <= fs_vld[k-1];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (fs_vld[k-1]) begin
+        fs_bucket[k] <= fs_bucket[k-1];
+        fs_way[k]    <= fs_way[k-1];
+        fs_word[k]   <= fs_word[k-1];
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_wr_vld) begin
-      wd1_bucket_r <= i_wr_bucket;
-      wd1_way_r    <= i_wr_way;
-      wd1_word_r   <= wword;
-    end
+  for (genvar k = 0; k < NFS; k++) begin : g_fwd_entry
+    assign fs_entry[k] = entry_unpack(CFG, EM_ENTRY_W'(fs_word[k]));
   end
 
-  assign wd1_entry = entry_unpack(CFG, EM_ENTRY_W'(wd1_word_r));
+  // Table-access read data (lane 0 in the cycle after the read fired in cycle c): the storage
+  // holds every write up to c-1-NFWD; sources 2 to NFWD (the writes of c-1 back to
+  // c+1-NFWD) are applied, oldest first. No write executes in cycle c itself (the read fires
+  // only in a cycle without one), so source 1 is never needed.
+  if (NFWD >= 2) begin : g_mrd_fwd
+    logic [BW-1:0] mrd_bucket_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_mrd_re) begin
+        mrd_bucket_r <= i_mrd_bucket;
+      end
+    end
+
+    always_comb begin
+      o_mrd_ways = rdata[0];
+      for (int k = NFS - 1; k >= 2; k--) begin
+        if (fs_vld[k] && fs_bucket[k] == mrd_bucket_r) begin
+          o_mrd_ways[fs_way[k]] = fs_entry[k];
+        end
+      end
+    end
+  end else begin : g_mrd
+    assign o_mrd_ways = rdata[0];
+  end
 
   // -----------------------------------------------------------------------------------------
   // Stage C: forwarding, 4-way compare, lowest matching way
@@ -341,10 +373,7 @@ module ita_em_table
 
   way_attr_t attr[NLKP][EM_WAYS];
   logic match[NLKP][EM_WAYS];
-  logic fwd1[NLKP][EM_WAYS];  // the write of stage R's cycle hits this way
-  logic fwd2[NLKP][EM_WAYS];  // the write of stage C's cycle hits this way
-  logic match1[NLKP];  // the key matches the entry written in stage R's cycle
-  logic match2[NLKP];  // the key matches the entry written in stage C's cycle
+  logic fmatch[NLKP][NFS];  // the lane's key matches the entry of forwarding source k
   em_tbl_res_t res_nxt[NLKP];
   em_tbl_res_t res_r[NLKP];
   em_key_t key_c[NLKP];
@@ -352,22 +381,20 @@ module ita_em_table
   assign key_c[0] = i_dkey_c;
   assign key_c[1] = i_skey_c;
 
+  // Sources from the oldest to the newest: a later write to the same way replaces an earlier.
   always_comb begin
     for (int l = 0; l < NLKP; l++) begin
-      match1[l] = wd1_entry.valid && (wd1_entry.key == key_c[l]);
-      match2[l] = wr_entry.valid && (wr_entry.key == key_c[l]);
+      for (int k = 0; k < NFS; k++) begin
+        fmatch[l][k] = fs_entry[k].valid && (fs_entry[k].key == key_c[l]);
+      end
       for (int w = 0; w < EM_WAYS; w++) begin
-        fwd1[l][w] = wd1_vld_r && wd1_bucket_r == h_c_r[l] && wd1_way_r == EM_WAY_W'(w);
-        fwd2[l][w] = i_wr_vld && i_wr_bucket == h_c_r[l] && i_wr_way == EM_WAY_W'(w);
-        if (fwd2[l][w]) begin
-          attr[l][w]  = attr_of(wr_entry);
-          match[l][w] = match2[l];
-        end else if (fwd1[l][w]) begin
-          attr[l][w]  = attr_of(wd1_entry);
-          match[l][w] = match1[l];
-        end else begin
-          attr[l][w]  = attr_of(rdata[l][w]);
-          match[l][w] = rdata[l][w].valid && (rdata[l][w].key == key_c[l]);
+        attr[l][w]  = attr_of(rdata[l][w]);
+        match[l][w] = rdata[l][w].valid && (rdata[l][w].key == key_c[l]);
+        for (int k = NFS - 1; k >= 0; k--) begin
+          if (fs_vld[k] && fs_bucket[k] == h_c_r[l] && fs_way[k] == EM_WAY_W'(w)) begin
+            attr[l][w]  = attr_of(fs_entry[k]);
+            match[l][w] = fmatch[l][k];
+          end
         end
       end
     end
@@ -439,6 +466,10 @@ module ita_em_table
   a_mrd_idle_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mrd_re |-> !i_r_vld)
   else $error("ita_em_table: table-access read in a cycle with a lookup or slot at stage R");
+
+  a_mrd_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mrd_re |-> !i_wr_vld)
+  else $error("ita_em_table: table-access read in a cycle with an entry write");
 
   a_age_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
