@@ -14,8 +14,9 @@ mode) and removes idle dynamic entries with an aging sweeper. Top module ``ita_e
 
 Files: ``ita_em_pkg.sv`` (widths, hash functions, internal types, configuration and learn
 queue layouts), ``ita_em.sv`` (top: lookup pipeline control, init sweep, write and hit-bit
-arbitration, result select), ``ita_em_table.sv`` (one hash table, instantiated twice),
-``ita_em_cam.sv`` (overflow CAM), ``ita_em_access.sv`` (table access, configuration table,
+arbitration, result select), ``ita_em_table.sv`` (one hash table, instantiated twice:
+hashes, forwarding, compare, hit bits), ``ita_em_store.sv`` (the entry storage of one hash
+table and its bucket reads, see "Entry storage"), ``ita_em_cam.sv`` (overflow CAM), ``ita_em_access.sv`` (table access, configuration table,
 learn-queue reads, slot claims), ``ita_em_learn.sv`` (learn events, rate limit, learn queue,
 notify interrupt), ``ita_em_mnt.sv`` (maintenance slots: learn engine, aging sweeper,
 their decisions, writes and events).
@@ -145,17 +146,21 @@ Pipeline and latency
    * - H
      - t
      - lookup presented, or a maintenance slot issued in a cycle without a lookup; both
-       hashes of both keys (XOR trees), registered; an aging slot's bucket replaces the hash
+       hashes of both keys (XOR trees), registered (Edge-switch: registered as the read enable
+       and address of each RAM bank); an aging slot's bucket replaces the hash
    * - R
      - t+1
-     - read of the bucket in each way RAM: copy 0 at ``h(dkey)`` (or the maintenance slot's
-       bucket), copy 1 at ``h(skey)``; read of the hit word that holds the bucket (the source
-       bucket for a lookup, lane 0's for a maintenance slot); keys registered for the CAM
+     - bucket read of each lane (lane 0 at ``h(dkey)`` or the maintenance slot's bucket,
+       lane 1 at ``h(skey)``): Edge-switch the RAM banks are read, Lab-min the one-hot bucket
+       select of each lane is registered; read of the hit word that holds the bucket (the
+       source bucket for a lookup, lane 0's for a maintenance slot); keys registered for the
+       CAM
    * - C
      - t+2
-     - RAM data; read-after-write forwarding of entries and hit words; 4-way compare per
-       table and lookup; first free way per table; parallel CAM compare and first free slot
-       (against the slots with this cycle's write applied); registered
+     - bucket data (Edge-switch: one-hot select of the bank read; Lab-min: one-hot select of
+       the bucket from the flops); read-after-write forwarding of entries and hit words;
+       4-way compare per table and lookup; first free way per table; parallel CAM compare and
+       first free slot (against the slots with this cycle's write applied); registered
    * - S
      - t+3
      - CAM lowest-slot select and destination mux; select table 0 / table 1 / CAM; hit-bit
@@ -225,8 +230,8 @@ Learn queue entry (also the ``TBL_EM_LEARNQ`` read data, 128 bits, LSB first):
 
 Learn engine (hardware mode, ``LEARN_MODE`` = 1): it takes the head of the learn queue into a
 maintenance slot (popping it in the slot's cycle H). The slot re-checks the key with the
-lookup pipeline itself (lane 0: copy 0 of both tables at ``h0(key)`` and ``h1(key)``, and
-the CAM), with the same forwarding as a lookup, and decides at stage S:
+lookup pipeline itself (lane 0 of both tables at ``h0(key)`` and ``h1(key)``, and the
+CAM), with the same forwarding as a lookup, and decides at stage S:
 
 1. The key is found (same priority as a lookup):
 
@@ -409,14 +414,31 @@ Read-after-write forwarding
 So a table-access write requested in the same cycle as a lookup of that entry (or the cycle
 after), or a learn insert executed up to cycle t+2, is seen by the lookup; the corner case "a
 learn or CPU write to the entry being looked up in the same cycle" of the requirements returns
-the new entry. How:
+the new entry. The forwarding window, the writes that the storage does not hold yet when
+stage C (cycle *t+2*) compares, depends on the storage (see "Entry storage"):
 
-* Writes executed at or before cycle *t* are in the RAM when stage R reads it (cycle *t+1*).
-* A write executed in cycle *t+1* hits the RAM in the same cycle as the read, which returns
-  the old word. Each table keeps that write (bucket, way, entry) in a register, and stage C
-  substitutes the entry for the way it wrote if its bucket equals the lookup's bucket.
-* A write executed in cycle *t+2* is substituted at stage C directly from the write port,
-  after the registered one (the later write wins).
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - holds at stage C the writes executed
+     - forwarded at stage C
+   * - flops (Lab-min)
+     - up to *t+1* (a write updates the flops at the end of its cycle)
+     - the write of *t+2*, from the write port
+   * - RAM banks (Edge-switch)
+     - up to *t-1* (a write reaches the banks the cycle after it executes; the banks are read
+       at stage R, *t+1*, and a read returns the word as it was before the same cycle's
+       write)
+     - the writes of *t* and *t+1*, from two registers, and of *t+2*, from the write port
+
+How:
+
+* Each table keeps the writes of the window that precede stage C's cycle (bucket, way,
+  entry) in ``store_fwd_regs(CFG)`` registers (``ita_em_pkg``: 0 or 2), and stage C
+  substitutes a write's entry for the way it wrote if its bucket equals the lookup's bucket.
+* The write executed in cycle *t+2* is substituted at stage C directly from the write port,
+  after the registered ones (the later write wins).
 * A substitution replaces what the compare uses, not the stored word: the written entry's key
   is compared with the lookup's key once per write and lookup, and that match and the
   written entry's valid, static, mirror, copy-to-CPU and destination fields take the place
@@ -481,6 +503,43 @@ after the slot that made it:
 ``IRQ_EM_LEARN_NTF`` pulses as described in "Learn-notify mode". Interrupt pulses come in the
 same cycle as the event they belong to (the notify pulse: the cycle after the admission).
 
+Entry storage
+-------------
+
+Each hash table keeps its entries in ``ita_em_store``, organized by the size of the table
+(``ita_em_pkg::store_in_flops``: at most 4,096 stored bits, the size below which the RAM
+wrappers build flops anyway). An entry is stored in ``stored_entry_w(CFG)`` bits: the
+destination word (kind and stored index, ``stored_dest_w``: Edge-switch 12 bits, Lab-min 5) in
+the low bits and the key word above it (valid, static, mirror, copy-to-CPU, key: 64 bits).
+Lane 0 serves the destination lookup, maintenance slots and table-access reads; lane 1 the
+source lookup.
+
+* Flops (Lab-min, 8 buckets x 4 ways x 69 bits per table): one copy per table, written at
+  most one entry per cycle at the end of the cycle the write executes in. Both lanes read
+  it at stage C through one-hot AND-OR multiplexers of whole buckets; the one-hot bucket
+  select of each lane is registered at stage R (lane 0: the lookup's or slot's bucket, or in
+  a cycle without either the bucket of a table-access read firing then). No read register
+  and no forwarding register: the flops hold every write up to the cycle before stage C.
+* RAM banks (Edge-switch, 2,048 buckets): one copy per lane, the copies written together.
+  Per way a key-word RAM in banks of ``key_bank_d`` = 128 buckets (64 x 128, one
+  register-file tile of 128 words x 64 bits, every bit used) and a destination-word RAM in
+  banks of ``dest_bank_d`` = 512 buckets (12 x 512, which the RAM map packs four words to a
+  row into one such tile): 16 + 4 banks of 4 ways per lane, 80 tiles per lane and table, where
+  one 76-bit way RAM of 2,048 words took 32 tiles (76 of each 128 row bits used). The read
+  enable and row of each bank are registered at stage H next to the bank (one-hot over a
+  lane's banks; a bank's address register loads only when that bank is read); a lane reads
+  one key bank and one destination bank per lookup. In a cycle without a lookup or slot at
+  stage H, lane 0 reads the bucket of a table-access read that may fire in the next cycle.
+  A write's enable (per bank and way), row (per bank) and data (one register per table)
+  are registered in the cycle it executes and reach the banks in the next cycle. At stage
+  C each lane selects the data of the bank it read by a one-hot AND-OR multiplexer whose
+  select is registered at stage R.
+
+A write of one entry writes only its way's RAMs (or flops) and needs no read-modify-write (the
+RAM wrapper has no write mask). The two RAM copies of a table exist because each lookup of a
+packet needs a read port of its own; the flops of Lab-min are one copy with a multiplexer per
+lane.
+
 RAMs
 ----
 
@@ -491,14 +550,21 @@ RAMs
      - instances
      - width x depth (Edge / Lab)
      - ports and access rate
-   * - way RAM (one way of a bucket)
-     - 2 tables x 2 copies x 4 ways = 16, ``ita_ram_1r1w``
-     - 76 x 2,048 / 69 x 8 (``stored_entry_w``)
-     - read: one per lookup (copy 0 also table-access reads and maintenance slots in free
-       slots); a way RAM of at most 4,096 bits (Lab-min), built from flops, is read in every
-       cycle instead, as a read enable there would cost a multiplexer per read-register bit
-       and its data are used only after a lookup, slot or table-access read; write: both
-       copies of a table together, at most one entry per cycle
+   * - key-word bank (one way of 128 buckets), Edge-switch
+     - 2 tables x 2 lanes x 16 banks x 4 ways = 256, ``ita_ram_1r1w``
+     - 64 x 128
+     - read: one per lookup of its lane whose bucket is in the bank (lane 0 also maintenance
+       slots and table-access reads in free slots); write: both lanes' banks together, at
+       most one entry per cycle and table
+   * - destination-word bank (one way of 512 buckets), Edge-switch
+     - 2 tables x 2 lanes x 4 banks x 4 ways = 64, ``ita_ram_1r1w``
+     - 12 x 512
+     - as the key-word banks
+   * - entry flops, Lab-min
+     - 2 (one per table), flops in ``ita_em_store``
+     - 8 buckets x 4 ways x 69
+     - read: by both lanes at stage C in every cycle (one-hot multiplexers); write: at most
+       one entry per cycle
    * - hit-bit RAM (``HWW`` hit bits of whole buckets per word, bit = entry index ``{bucket,
        way}`` modulo ``HWW``)
      - 2 (one per table), ``ita_ram_1r1w``
@@ -516,10 +582,11 @@ RAMs
      - 65 x 32 / 65 x 8
      - one push and one pop per cycle
 
-A bucket is read as one row of four way RAMs at the same address, so a write of one entry
-writes only its way RAM and needs no read-modify-write (the RAM macros have no write mask).
-The two copies of a table exist because each lookup of a packet needs a read port of its own;
-they are always written together.
+On Edge-switch the RAM map builds each key-word bank from one ``fakeregfile_128x64``, each
+destination-word bank from one (packed four words to a row) and each hit-bit RAM from one
+(packed two words to a row): 322 tiles, where the way RAMs of one 76 x 2,048 array per way and
+copy took 512 (514 with the hit bits). The figures of the synthesis are in the implementation
+chapter.
 
 Table access
 ------------
@@ -578,8 +645,8 @@ Table-access reads
 ~~~~~~~~~~~~~~~~~~
 
 A CAM read, a ``TBL_EM_CFG`` read and a ``TBL_EM_LEARNQ`` read are served at once (flops, no
-port conflict). A bucket read needs the read port of one copy; it is served from copy 0 (the
-destination copy) in a cycle where stage R holds no lookup and no maintenance slot. The
+port conflict). A bucket read needs lane 0 of its table; it is served in a cycle where stage R
+holds no lookup and no maintenance slot and no maintenance slot's entry write executes. The
 hit-bit RAM is read in the same cycle (its read port is used by nothing else in such a
 cycle). A bucket read that waits claims a slot as described in "Slot claims".
 
@@ -589,16 +656,21 @@ while a lookup needs it is not possible at a fixed latency. The cost is one lost
 per 16 cycles of waiting, only while a CPU read waits under a full-rate burst.
 
 A read (bucket or CAM) served in cycle *c* returns the entry and its hit bit after every write
-executed before cycle *c*, and none executed in cycle *c* or later (the RAM reads before it
-writes; the CAM slots are sampled into a register in cycle *c*). A table-access read is
-served in the first cycle after its request with a free slot (a CAM read: the first cycle
-after its request).
+executed before cycle *c*, and none executed in cycle *c* or later. How: no entry write
+executes in cycle *c* (the access engine holds only the read, and a maintenance write in *c*
+makes the read wait a cycle); lane 0 delivers the bucket in cycle *c+1*, from the flops as
+they stand then (Lab-min), or from the RAM banks, read in cycle *c* at the address
+registered in cycle *c-1*, with the write executed in *c-1* substituted from the table's
+forwarding register (Edge-switch; the banks hold the writes up to *c-2*); the hit word is read
+in cycle *c* (the RAM reads before it writes); the CAM slots are sampled into a register in
+cycle *c*. A table-access read is served in the first cycle after its request with a free
+slot and no maintenance entry write (a CAM read: the first cycle after its request).
 
 Init sweep
 ----------
 
-After reset EM writes zero to every entry index ``{bucket, way}`` of both tables (both
-copies) and to its hit bit, one index per cycle, and to CAM slot *i* in cycle *i*; CAM valid
+After reset EM writes zero to every entry index ``{bucket, way}`` of both tables (every
+copy) and to its hit bit, one index per cycle, and to CAM slot *i* in cycle *i*; CAM valid
 and hit flops, the learn queue, the configuration table and the sweeper's position are reset.
 This takes ``max(4 * CFG.MAC_BUCKETS, CFG.MAC_CAM)`` cycles (8,192 on Edge, 32 on Lab-min),
 then ``o_init_done`` rises. Lookups, accesses and maintenance slots wait for it.
@@ -611,13 +683,15 @@ after each lookup and none without one; never a lookup and a maintenance slot in
 never a lookup's hit-bit set and a slot's hit-bit write in one cycle; no access or slot during
 init. In ``ita_em_access``: at most one entry write per cycle; no table-access entry write
 while a slot is at stage S or writing; a slot's entry write only in that window; a bucket read
-only in a free slot. In ``ita_em_table``: table-access reads of copy 0 only in a free slot,
-with matching bucket and hit-bit addresses; aging-visit reads only inside a pipeline slot; a
+only in a free slot and without a maintenance entry write. In ``ita_em_table``: table-access
+reads of lane 0 only in a free slot and a cycle without an entry write, with matching bucket
+and hit-bit addresses; aging-visit reads only inside a pipeline slot; a
 valid port or group entry written with its whole index (no stored bit lost). In
 ``ita_em_cam``: the lowest-slot select is one-hot; a hit-bit set only with a source match; a
 lookup set and a slot's hit-bit write never together; slot indices in range; a valid port or
-group entry written with its whole index. In
-``ita_em_learn``: no pop of an empty queue; no learn event while learning is off (a push to a
+group entry written with its whole index. In ``ita_em_store`` (RAM banks): per lane at most
+one key bank and one destination bank read, and at most one way of one bank written, per
+cycle. In ``ita_em_learn``: no pop of an empty queue; no learn event while learning is off (a push to a
 full queue is refused by ``ita_sync_fifo`` and counted as a drop). In ``ita_em_mnt``: a slot
 only without a lookup and never in two consecutive cycles; never a learn and an aging grant
 together; a pop only with a head; never two events in one cycle; slot entry writes in range
@@ -650,6 +724,25 @@ What was run on the learning and aging RTL of this release, and what was not:
   read every cycle: the figures are in the implementation chapter. The unit bench (20 runs)
   passes after these changes. Not run: timing of the engine after these changes, and the
   Edge-switch synthesis of it (the changes leave Edge-switch's entry width unchanged).
+* Entry storage (``ita_em_store``: Lab-min flops with one-hot multiplexers, Edge-switch RAM
+  banks with registered read and write fan-out; commit cf574fa): ``make test TB=em`` in both
+  configurations, 20 of 20 runs pass; ``make lint-verilator``, ``lint-slang`` and
+  ``lint-format`` pass. ``make synth-unit UNIT=em UNIT_STEP=synth ITA_CFG=lab``: 36,724 cells,
+  6,684 flip-flops, no macro, 5,439.8 um2 (before: 49,866 cells, 7,906 flip-flops).
+  ``make synth-unit UNIT=em UNIT_STEP=synth`` (Edge-switch, the synthesis step of the
+  placement run below): 72,325 cells, 7,893 flip-flops, 322 macros (``fakeregfile_128x64``),
+  97,996.6 um2 (before, at an earlier commit: 94,183 cells, 6,470 flip-flops, 514 macros,
+  151,674.6 um2). Not
+  covered by the unit bench: its runs never serve a bucket read in the cycle of a write to
+  the read entry (their counter of such reads is 0 in every run), so the rule that a bucket
+  read waits out a maintenance entry write is not exercised by it; removing the rule on a copy
+  of the Lab-min RTL left all 10 Lab-min runs passing. Likewise on Edge-switch, removing the
+  substitution of the previous cycle's write into a bucket read's data (on a copy) left all 10
+  Edge-switch runs passing: no run reads a bucket in the cycle after a write to it.
+* Top level on the same RTL (``make test TB=top CFG=lab``, runs built once and run alone):
+  table_writes, learning, random_unicast, mc_random, model_parse and idle_latency pass;
+  idle_latency measures 35, 19, 36 and 20 cycles (64-byte and 1,500-byte frames, bridged and
+  routed), as before the change.
 
 Known limitations
 -----------------

@@ -7,7 +7,7 @@
 // bit of the entry found; a source miss or move with i_lkp_learn makes a learn event
 // (ita_em_learn queues it). Maintenance slots (ita_em_mnt: learn re-checks and aging visits)
 // run through the same pipeline in cycles without a lookup. Table access (ita_em_access) and
-// the slots share one write path; table-access reads use idle read slots of copy 0; waits are
+// the slots share one write path; table-access reads use idle read slots of lane 0; waits are
 // ended by o_ta_stall claims. An init sweep clears every entry and hit bit after reset.
 // Latency: EM_LATENCY = 4 cycles, fixed: lookup presented in cycle t, o_res_vld in t+4;
 // maintenance events and interrupt pulses in t+5 for a slot or lookup of cycle t.
@@ -91,7 +91,7 @@ module ita_em
   // -----------------------------------------------------------------------------------------
   // Lookup pipeline control and keys. r/c/s_vld_r: a lookup at stage R/C/S; op_*: a
   // maintenance slot (ita_em_mnt); any_*: either, which drives the tables' stage registers.
-  // Lane 0 (the destination lane, copy 0) carries a slot's key.
+  // Lane 0 (the destination lane) carries a slot's key.
   // -----------------------------------------------------------------------------------------
   logic    r_vld_r;
   logic    c_vld_r;

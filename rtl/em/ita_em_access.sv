@@ -4,11 +4,11 @@
 // TBL_EM_CFG (a newer request replaces a held one), checks the index and, for an entry write of
 // a valid entry, the destination; executes entry writes when no maintenance slot is at stage S
 // or in its write cycle (i_blk), merges the maintenance slots' entry writes into the one write
-// path, serves a bucket read in a cycle whose read port of copy 0 is free (i_slot_free: no
-// lookup or slot at stage R), CAM, learn-queue (pops the head) and configuration accesses at
-// once. Holds the configuration (TBL_EM_CFG). A bucket read or a maintenance slot (i_op_wait)
-// that has waited WAIT_CLAIM cycles raises o_ta_stall for one cycle, and again every further
-// WAIT_CLAIM cycles, until it is served.
+// path, serves a bucket read in a cycle whose lane 0 read is free (i_slot_free: no lookup or
+// slot at stage R) and no maintenance entry write executes, CAM, learn-queue (pops the head)
+// and configuration accesses at once. Holds the configuration (TBL_EM_CFG). A bucket read or a
+// maintenance slot (i_op_wait) that has waited WAIT_CLAIM cycles raises o_ta_stall for one
+// cycle, and again every further WAIT_CLAIM cycles, until it is served.
 // Latency: request pulse in cycle a, served in a+1 at the earliest (after init); every
 // response (write acknowledge, error, read data) two cycles after the access is served, so
 // responses never overlap. A configuration write takes effect in its serve cycle.
@@ -45,7 +45,7 @@ module ita_em_access
     input  em_entry_t                 i_mw_entry,
     input  logic                      i_blk,
     input  logic                      i_op_wait,
-    // Read slot of copy 0 free this cycle (no lookup or slot at stage R)
+    // Read slot of lane 0 free this cycle (no lookup or slot at stage R)
     input  logic                      i_slot_free,
     // Entry write executed this cycle
     output logic                      o_wr_vld,

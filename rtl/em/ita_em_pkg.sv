@@ -108,7 +108,7 @@ package ita_em_pkg;
     return idx_w((all_ports(c) > c.NGROUPS) ? all_ports(c) : c.NGROUPS);
   endfunction
 
-  // Bits of an entry as a way RAM word, a CAM slot or a write register stores it.
+  // Bits of an entry as the entry storage, a CAM slot or a write register stores it.
   function automatic int unsigned stored_entry_w(cfg_t c);
     return EM_ENTRY_W - GROUP_W + dest_idx_w(c);
   endfunction

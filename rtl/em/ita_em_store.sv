@@ -2,23 +2,21 @@
 //
 // Function: MAC_BUCKETS buckets of EM_WAYS entries of stored_entry_w(CFG) bits; at most one
 // entry written per cycle; one bucket read per lane and lookup (lane 0: destination lookup,
-// maintenance slot or table-access read; lane 1: source lookup). Organization by table size
-// (ita_em_pkg::store_in_flops):
+// maintenance slot or table-access read; lane 1: source lookup). By table size:
 // - flops (Lab-min): one copy, read by both lanes at stage C through one-hot AND-OR
 //   multiplexers whose bucket selects are registered at stage R; a write updates the flops
 //   at the end of the cycle it executes in.
 // - RAM banks (Edge-switch): per lane one copy, the copies written together; per way a key
 //   word RAM in banks of key_bank_d(CFG) buckets and a destination word RAM in banks of
-//   dest_bank_d(CFG) buckets. Read enable and address of every bank are registered at stage
-//   H, next to the banks; write enable, address and data are registered in the cycle the
-//   write executes and reach the banks in the next one; the bank of each lane is selected at
-//   stage C by a one-hot multiplexer whose select is registered at stage R.
-// Latency: a lane's bucket at stage H (t; RAM) or R (t+1; flops) -> o_ways at stage C (t+2).
-// Contents at stage C: every write executed up to cycle t+1-store_fwd_regs(CFG): flops up to
-// t+1, RAM banks up to t-1; the table forwards the later ones. A table-access read fires in a
-// cycle c with no lookup or slot at stage R and no write executing (ita_em_access); its data
-// are lane 0's o_ways in c+1 (flops: every write up to c-1; RAM banks: up to c-2).
-// Handshakes: none. A lane's o_ways are valid only in the cycle after its read.
+//   dest_bank_d(CFG) buckets. Each bank's read enable and address are registered at stage H;
+//   write enable, address and data are registered in the cycle the write executes and reach
+//   the banks in the next one; each lane's bank is selected at stage C by a one-hot
+//   multiplexer whose select is registered at stage R.
+// Latency: a lane's bucket at stage H (t; RAM) or R (t+1; flops) -> o_ways at stage C (t+2),
+// holding every write up to t+1-store_fwd_regs(CFG) (flops t+1, RAM banks t-1; the table
+// forwards the later ones). A table-access read fires in a cycle c with no lookup or slot at
+// stage R and no write (ita_em_access); its data are lane 0's o_ways in c+1 (flops: writes
+// up to c-1; RAM banks: up to c-2). Handshakes: none; o_ways valid the cycle after a read.
 module ita_em_store
   import ita_cfg_pkg::*;
   import ita_pkg::*;

@@ -73,7 +73,7 @@ module ita_em_table
     output em_age_st_t                 o_age_s
 );
 
-  localparam int unsigned NLKP = 2;  // lookup 0: destination (copy 0), 1: source (copy 1)
+  localparam int unsigned NLKP = 2;  // lane 0: destination, 1: source
 
   if (TBL > 1 || BW > 14 || !is_pow2(CFG.MAC_BUCKETS) || CFG.MAC_BUCKETS < 2) begin : g_chk
     $error("ita_em_table: TBL must be 0 or 1 and MAC_BUCKETS a power of two, 2 to 16384");
