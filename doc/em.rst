@@ -742,7 +742,16 @@ What was run on the learning and aging RTL of this release, and what was not:
 * Top level on the same RTL (``make test TB=top CFG=lab``, runs built once and run alone):
   table_writes, learning, random_unicast, mc_random, model_parse and idle_latency pass;
   idle_latency measures 35, 19, 36 and 20 cycles (64-byte and 1,500-byte frames, bridged and
-  routed), as before the change.
+  routed), as before the change. ``make test TB=top CFG=edge`` likewise: table_writes,
+  line_rate (20,000 frames, no drop), learning, random_unicast, mc_random, model_parse and
+  idle_latency pass; idle_latency measures 36, 19, 36 and 19 cycles (target: at most 40).
+* Edge-switch placement (``make synth-unit UNIT=em UNIT_STEP=place``, commit cf574fa, started
+  at the same time as the runs above on a machine shared with other flow runs): its timing-
+  driven global placement inserted 23,758 buffers in 6,917 nets at its first timing step
+  (overflow 63 percent) and estimated a worst slack of -1,208 ps there; the run had not
+  reached detailed placement when this chapter was last changed, so there is no placed
+  figure of the engine: 625 MHz after placement is not shown, and the estimate says it is
+  likely missed. The synthesis figures above are from this run's first step.
 
 Known limitations
 -----------------
