@@ -748,10 +748,13 @@ What was run on the learning and aging RTL of this release, and what was not:
 * Edge-switch placement (``make synth-unit UNIT=em UNIT_STEP=place``, commit cf574fa, started
   at the same time as the runs above on a machine shared with other flow runs): its timing-
   driven global placement inserted 23,758 buffers in 6,917 nets at its first timing step
-  (overflow 63 percent) and estimated a worst slack of -1,208 ps there; the run had not
-  reached detailed placement when this chapter was last changed, so there is no placed
-  figure of the engine: 625 MHz after placement is not shown, and the estimate says it is
-  likely missed. The synthesis figures above are from this run's first step.
+  (overflow 63 percent) and estimated a worst slack of -1,208 ps there; it was stopped about
+  90 minutes into placement, in the global placement's routability iterations (overflow
+  between 33 and 65 percent, not converging), before the second timing step, the resizing and
+  the detailed placement. There is therefore no placed figure of the engine: 625 MHz after
+  placement is not shown, and the placer's intermediate estimate says it is likely missed
+  (the run reported no failing path). The synthesis figures above are from this run's first
+  step.
 
 Known limitations
 -----------------
