@@ -17,17 +17,60 @@ Function
 --------
 
 * **Pool.** ``CFG.NPDS`` descriptors (Edge-switch 16,384, Lab-min 256). A descriptor holds an
-  ``ita_pkg::qm_pkt_t`` (the enqueued packet with ``ts_enq`` = ``i_ts`` of the enqueue cycle)
-  in the descriptor RAM and the next descriptor of its queue in the descriptor link RAM. The
-  free list is filled with every descriptor by the init sweep; an enqueue takes its head, a
-  dequeue returns the dequeued descriptor one cycle after its RAM read. ``o_pd_free`` is the
-  free count, updated the cycle after each enqueue and each return.
+  ``ita_pkg::qm_pkt_t`` (267 bits: the enqueued packet with ``ts_enq`` = ``i_ts`` of the
+  enqueue cycle) in the descriptor RAM and the next descriptor of its queue in the descriptor
+  link RAM. The free list is filled with every descriptor by the init sweep; an enqueue takes
+  its head, a dequeue returns the dequeued descriptor one cycle after the request.
+  ``o_pd_free`` is the free count, updated the cycle after each enqueue and each return.
 * **Queues.** ``total_queues(CFG)`` = (NPORTS + 1) x NQUEUES queues (Edge-switch 72, Lab-min
   20), global queue id = port x NQUEUES + queue. Per queue, in flops: head, the descriptor after
   the head, tail, packets and cells. Keeping the descriptor after the head lets one queue be
   dequeued in back-to-back cycles: a dequeue moves the head to it and, with three or more
   packets queued, reads the link RAM for the new one; that read lands in the next cycle and is
   forwarded to a dequeue of the same queue in that cycle.
+* **Head store.** What a dequeue answers with, the packet of the queue's head, never waits for
+  the descriptor RAM in the dequeue's own cycle. Each queue's head packet is in exactly one
+  place (asserted at every dequeue):
+
+  .. list-table::
+     :header-rows: 1
+
+     * - place
+       - how the head got there
+       - a dequeue in cycle t takes it
+     * - enqueue stage (the registered enqueue, cycle after the enqueue)
+       - enqueued into an empty queue, or into a one-packet queue dequeued in the same cycle
+       - from the stage register, into the response stage register at the end of t
+     * - refill R1, R2, R3 (a descriptor RAM read in flight: R1 the bank access, R2 the data,
+         R3 the landing register)
+       - a dequeue of a queue with two packets or more made the descriptor after the head the
+         new head; the refill reads its packet from the descriptor RAM
+       - R1 (refill issued in t-1): the data landing in t+1; R2: the landing register in t+1;
+         R3: from the landing register into the response stage register at the end of t
+     * - head store A or B (two register files of one 267-bit entry per queue, one read and
+         one write port each; a flag per queue names the one that holds it)
+       - A is written from the enqueue stage, B from the landing register, when no dequeue
+         takes the head in that cycle
+       - the store's read of cycle t, data in t+1
+
+  So a refill can be issued in every cycle (one dequeue per cycle), each dequeue of a queue
+  dequeued in back-to-back cycles takes the refill issued by the dequeue before it, and the
+  descriptor RAM's read is pipelined (registered address and enables, bank select after the
+  banks) without changing the dequeue latency.
+* **Descriptor RAM.** ``qm_desc_banks(CFG)`` banks of one-port RAM (Edge-switch 8 banks of
+  2,048 descriptors, Lab-min 2 of 128); descriptor d is in bank d mod banks, at address
+  d / banks, so that consecutive descriptors of the free list fill different banks. Every
+  stored enqueue is written (also those that go to the head store, so that ``TBL_QM_PD`` always
+  reads the RAM); reads are refills and table reads. A read has its bank in its access cycle.
+  Writes come from the enqueue stage register through a write buffer of ``WB_D`` = 6 entries:
+  per cycle the two oldest pending writes (buffer entries first, then the arriving one) are
+  written, each to a bank the read of the cycle does not use, the second only to a bank other
+  than the first's, so a write never passes an older one to the same bank. A read of a
+  descriptor that waits in the buffer takes the newest such entry (forwarding register in the
+  access cycle). With ``WB_TH`` = 3 entries or more the queue manager raises ``o_deq_hold``
+  in every cycle (and serves no table read); the scheduler then issues no dequeue, so no
+  refill reads from the third cycle on, and the buffer, which grows by at most one entry per
+  cycle, holds at most ``WB_TH`` + 3 = ``WB_D`` entries (asserted).
 * **Enqueue and dequeue in one cycle on one queue** (packets queued before the cycle):
 
   .. list-table::
@@ -39,37 +82,41 @@ Function
        - bypass: the dequeue takes the packet being enqueued (from the enqueue, not the RAM);
          no descriptor is used, the queue stays empty
      * - 1
-       - head and tail become the new packet
+       - head and tail become the new packet (its head packet: the enqueue stage)
      * - 2
-       - head moves to the old tail, the new packet is after it and the tail
+       - head moves to the old tail (refill), the new packet is after it and the tail
      * - 3 or more
-       - head moves to the descriptor after it (link read for the next one), the new packet
-         is the tail
+       - head moves to the descriptor after it (refill; link read for the next one), the new
+         packet is the tail
 
 * **Queue status.** ``o_q_pkts[q]`` (``pd_cnt_t``) is the number of packets enqueued and not
   yet dequeue-requested, a register updated the cycle after each enqueue and each dequeue
   request: in cycle t it counts every request up to cycle t-1.
 * **Occupancy**. ``o_q_cells[q]`` (``cell_cnt_t``, ``CELL_W`` + 1 bits)
-  is the number of cells of the packets in queue q: a register, the cells of an enqueue added in
-  the cycle after it, the cells of a dequeued packet subtracted in the cycle after its descriptor
-  is read (two cycles after the request). ``o_port_cells[p]`` is the same sum over all queues of
-  port p (CPU port last). A copy of a multicast frame counts the frame's cells in its own queue,
-  so the sums over queues, and even one queue's count (two copies of a frame in one queue: a list
-  entry, the mirror copy and the CPU copy can name the same queue), can exceed the buffer; a count
-  that would wrap its ``CELL_W`` + 1 bits is asserted against. They are the occupancy inputs of
-  the buffer manager's admission and the observability unit's watermarks (top-level net
-  ``q_cells``).
+  is the number of cells of the packets in queue q: the cells of an enqueue added in the cycle
+  after it, the cells of a dequeued packet subtracted two cycles after the request (the
+  response cycle). The dequeued packet's cell count is registered in the cycle after the
+  request (stage 1) and, in the response cycle, subtracted from the count register on the
+  output and from the register at the cycle's end, so no RAM output reaches a counter's adder
+  in one cycle. ``o_port_cells[p]`` is the same sum over all queues of port p (CPU port last). A
+  copy of a multicast frame counts the frame's cells in its own queue, so the sums over queues,
+  and even one queue's count (two copies of a frame in one queue: a list entry, the mirror copy
+  and the CPU copy can name the same queue), can exceed the buffer; a count that would wrap its
+  ``CELL_W`` + 1 bits is asserted against. They are the occupancy inputs of the buffer
+  manager's admission and the observability unit's watermarks (top-level net ``q_cells``).
 * **Events.** ``o_evt_enq`` one cycle after each enqueue, ``o_evt_deq`` with each dequeue
   response; ``idx`` = global queue id, ``bytes`` = frame length.
 * **Protocol.** A dequeue request is only legal for a queue with a packet not yet requested
   (``o_q_pkts`` not zero, or the enqueue of the same cycle into it); a request for an empty
-  queue is asserted never to happen. An enqueue is only legal with a free descriptor (the
-  buffer manager counts against ``o_pd_free``); asserted. A multicast copy (``mcast`` = 1) is
-  enqueued like any other packet; the queue manager does not look at it.
-* **Dequeue hold**. A ``TBL_QM_PD`` read that waited
-  ``TA_CLAIM_WAIT`` = 16 cycles for a cycle without a dequeue request raises ``o_deq_hold``
-  for one cycle (a register); the scheduler issues no dequeue request in the cycle after it,
-  and the read is served then. At most one hold per access.
+  queue is asserted never to happen. No dequeue request in the cycle after ``o_deq_hold``
+  (asserted). An enqueue is only legal with a free descriptor (the buffer manager counts
+  against ``o_pd_free``); asserted. A multicast copy (``mcast`` = 1) is enqueued like any other
+  packet; the queue manager does not look at it.
+* **Dequeue hold**. ``o_deq_hold`` (a register) asks for no dequeue request in the next
+  cycle, for two reasons: a ``TBL_QM_PD`` read that waited ``TA_CLAIM_WAIT`` = 16 cycles for a
+  cycle without a dequeue request raises it for one cycle (at most once per access; the read is
+  served in the cycle after the hold), and a write buffer holding ``WB_TH`` entries or more
+  raises it in every cycle until it holds fewer.
 
 Interfaces
 ----------
@@ -117,8 +164,8 @@ Interfaces
    * - ``o_deq_hold``
      - out
      - 1
-     - one-cycle pulse: no dequeue request in the next cycle, please (a table read claims the
-       descriptor RAM's read port)
+     - no dequeue request in the next cycle (Dequeue hold above: a waiting table read, or a
+       write buffer at its threshold)
    * - ``o_evt_enq``, ``o_evt_deq``
      - out
      - ``cnt_evt_t``
@@ -151,28 +198,53 @@ Core cycles, fixed by construction.
      - **0** (same-cycle bypass of an empty queue), else from the next cycle
    * - enqueue to ``o_evt_enq``; dequeue request to ``o_evt_deq``
      - **1**; **2**
+   * - dequeue request to its cells leaving ``o_q_cells`` and ``o_port_cells``
+     - **2**
+   * - refill: dequeue request to the new head's data (descriptor RAM read)
+     - **2** (registered address in the request cycle, bank access in the next, data and
+       forwarding in the one after)
+   * - table access served to ``o_ta_rsp``
+     - **2** (``TBL_QM_QUEUE``, errors), **3** (``TBL_QM_PD``)
    * - reset release to ``o_init_done``
      - NPDS + 1 (Edge-switch 16,385; Lab-min 257)
 
-Dequeue, request in cycle t: in t the queue id selects the head (and, for the bypass, the
-enqueue of the cycle); the descriptor RAM is read at the head; the link RAM at the descriptor
-after the head (three or more packets); the queue state is updated. In t+1 the descriptor comes
-from the RAM (or the bypass register), the cell count is subtracted, the descriptor goes back
-to the free list and the response register is loaded. In t+2 ``o_deq_rsp`` is valid.
+Dequeue, request in cycle t:
+
+* t: the queue id selects the head, the descriptor after the head (or the link RAM data of
+  the cycle, forwarded) and the counts; the head store is read at the queue id; the link RAM
+  is read at the descriptor after the head (three or more packets); a refill of the descriptor
+  after the head is issued (two or more packets): its descriptor RAM address and bank are
+  registered; the queue state is updated; the place of the head is found (table above), and a
+  head from the enqueue stage, the bypass or the landing register R3 is registered.
+* t+1: the packet comes from the head store's read data, the refill data landing now, the
+  landing register or the register of t; the response register, the event and the dequeued
+  cell count are loaded; the descriptor goes back to the free list.
+* t+2: ``o_deq_rsp`` valid; the cell count is subtracted from ``o_q_cells`` and
+  ``o_port_cells`` and, at the end of the cycle, from the count registers.
+
+A refill issued in t: t+1 the bank access (the bank's enable, address and write data come
+from registers: the refill's address register, the write buffer's entries, the enqueue stage),
+the forwarding check against the write buffer; t+2 the bank's read data, selected by a
+registered bank index, or the forwarding register, is the landing data, registered into the
+landing register; t+3 the landing register is written into head store B.
 
 Idle-latency budget "enqueue and scheduler 5": the enqueue shows in ``o_q_pkts`` 1 cycle
 later, the scheduler takes 2 cycles to its request (its chapter), the dequeue response 2 more:
-5 from the enqueue to the descriptor at the editor.
+5 from the enqueue to the descriptor at the editor, as before the head store.
 
-The deepest combinational paths: a queue-id select (72 to 1 on Edge-switch) of the head or of
-the descriptor after the head into a RAM address, with the forwarding of the link RAM data of
-the previous cycle (a 2-to-1 select after the RAM output); per queue, a 15-bit increment or
-decrement of the packet count and a 15-bit add and subtract of the cell count.
+The deepest combinational paths: a queue-id select (72 to 1 on Edge-switch) of the descriptor
+after the head with the forwarding of the link RAM data of the previous cycle into the link
+RAM's read address and the refill's address register; the refill data (one-port bank output,
+an 8-to-1 bank select, the forwarding select) into the response register of a dequeue that
+follows a dequeue of its queue in the cycle before; per queue, a 15-bit increment or
+decrement of the packet count and a 15-bit add and subtract of the cell count, from registers.
 
 RAMs
 ----
 
-Edge-switch figures first, Lab-min in brackets.
+Edge-switch figures first, Lab-min in brackets. Macro shapes and tiles as the rules of the
+ASAP7 flow's RAM map (syn/ram) give them for each array; the macro counts of the synthesized
+netlists are under Verification status.
 
 .. list-table::
    :header-rows: 1
@@ -181,19 +253,37 @@ Edge-switch figures first, Lab-min in brackets.
      - width x depth
      - ports
      - access rate
-   * - descriptor RAM (``qm_pkt_t``)
-     - ``$bits(qm_pkt_t)`` (253) x 16,384 (x 256)
+     - macro shape, tiles (width x depth) per bank, macros
+   * - descriptor RAM (``qm_pkt_t``), ``qm_desc_banks`` banks
+     - 267 x 2,048 per bank, 8 banks (267 x 128, 2 banks)
+     - one port per bank (``ita_ram_1p``)
+     - per cycle one read (refill, else table read) and up to two writes, in different banks
+     - ``fakeram7_2048x39``, 7 x 1, 56 (``fakeram7_128x64``, 5 x 1, 10)
+   * - head store A and B (``qm_pkt_t`` per queue)
+     - 267 x 72 each (267 x 20)
      - one read, one write (``ita_ram_1r1w``)
-     - read: one (dequeue, else table read); write: one (enqueue)
+     - read: one (dequeue); write: one (A: enqueue stage, B: landing register)
+     - ``fakeregfile_128x64``, 5 x 1, 10 for both (``fakeregfile_32x46``, 6 x 1, 12)
    * - descriptor link RAM
      - 14 x 16,384 (8 x 256)
      - one read, one write
-     - read: one (dequeue with three or more packets, else table read); write: one (enqueue
-       into a queue that holds packets)
+     - read: one (dequeue with three or more packets, else table read); write: one (one cycle
+       after an enqueue into a queue that holds packets, from registers)
+     - ``fakeregfile_128x64``, four entries per 56-bit word, 1 x 32, 32 (register-file
+       tiles, packed)
    * - free list
      - 14 x 16,384 (8 x 256)
      - one read, one write
      - one push (dequeue), one pop (enqueue)
+     - ``fakeregfile_128x64``, four entries per word, 1 x 32, 32 (register-file tiles,
+       packed)
+
+The link RAM and the free list stay on one-read one-write register-file tiles: each needs a
+read and a write in the same cycle, and the link RAM's read lands in the next cycle for
+back-to-back dequeues of one queue (the pointer after the head is forwarded from it); packed
+four entries to a word through the write mask, they fill 56 of the 64 bits. The descriptor RAM
+is on the deepest one-port shape, whose 39-bit words seven tiles wide hold the 267-bit
+descriptor in 273 bits.
 
 The per-queue state (72 x 73 bits on Edge-switch) is in flops: an enqueue and a dequeue touch
 two queues in one cycle and a dequeue of the same queue may follow in the next.
@@ -202,22 +292,36 @@ Hazards and how they are resolved
 ---------------------------------
 
 * **Same queue, same cycle**: the table above. The bypass takes the enqueue's packet into the
-  dequeue pipeline, since the descriptor RAM returns the old contents for an address written
-  in the same cycle.
+  dequeue pipeline; no descriptor is written.
 * **Back-to-back dequeues of one queue**: the descriptor after the head is kept in flops; its
-  successor, read from the link RAM, is forwarded in the cycle it lands. With two packets the
-  new head is the tail (no read); with one the queue empties.
-* **Link writes and reads**: an enqueue writes the link entry of the tail; a dequeue reads the
-  link entry of the descriptor after the head only with three or more packets, so that entry
-  is never the tail and was written in an earlier cycle.
-* **Descriptor reuse**: a dequeued descriptor returns to the free list one cycle after its RAM
-  read; it can be allocated (and its RAM entry written) one cycle after that at the earliest.
+  successor, read from the link RAM, is forwarded in the cycle it lands. The head's packet
+  comes from the refill that the dequeue before issued (R1), landing in the new dequeue's
+  stage 1. With two packets the new head is the tail (no link read); with one the queue
+  empties.
+* **Head places**: a dequeue consumes the place it takes from; a refill stage or the enqueue
+  stage that was consumed is not written into the head store, and the store's flag is cleared
+  at every dequeue of the queue. The store is written only for a head no dequeue takes in that
+  cycle, so a store read never meets a write of the same entry.
+* **Descriptor RAM bank conflicts**: a read has the bank; a write to it waits in the write
+  buffer, and a read of a waiting descriptor is forwarded from the newest entry with its
+  address. A refill reads a descriptor enqueued at least one cycle before the refill's request,
+  so it is in the RAM or in the buffer when the bank is accessed. Two writes of one cycle are
+  to different banks, so a descriptor freed and allocated again while its earlier write still
+  waits is written in order.
+* **Link writes and reads**: an enqueue writes the link entry of the tail in the next cycle
+  from registers; a read of that entry in the cycle of the write takes the written value
+  (forwarding register). A dequeue reads the link entry of the descriptor after the head only
+  with three or more packets, so that entry is never the tail.
+* **Descriptor reuse**: a dequeued descriptor returns to the free list one cycle after the
+  request, after its packet has reached stage 1; it can be allocated one cycle after that at
+  the earliest.
 
 Tables
 ------
 
 Both read only (a write answers ``err`` = 1, as does an index out of range). Layouts are packed
-structs in ``ita_qm_pkg``, bit 0 first; response two cycles after the access is served.
+structs in ``ita_qm_pkg``, bit 0 first; response two cycles after a ``TBL_QM_QUEUE`` read or an
+error is served, three after a ``TBL_QM_PD`` read.
 
 .. list-table::
    :header-rows: 1
@@ -235,27 +339,34 @@ structs in ``ita_qm_pkg``, bit 0 first; response two cycles after the access is 
      - ``qm_ta_pd_t``: bits 13:0 next descriptor (not meaningful for a tail), 27:14 first
        cell, 41:28 cells, 55:42 length, bit 56 multicast, 60:57 ingress port, 92:61 ingress
        timestamp, 124:93 enqueue timestamp. The editor's fields of the descriptor are not
-       shown. Served in a cycle without a dequeue request; after 16 cycles it raises
-       ``o_deq_hold`` and is served in the cycle after the hold (response at most 20 cycles
-       after the request while the scheduler honours the hold).
+       shown. Served in a cycle without a dequeue request and with fewer than ``WB_TH``
+       entries in the write buffer; after 16 cycles it raises ``o_deq_hold`` and is served
+       in the cycle after the hold unless the write buffer is at its threshold then (it
+       drains within ``WB_D`` cycles without dequeues). The data is the descriptor RAM's (or
+       the write buffer's newest entry of the descriptor) and the link RAM's.
 
 Init sweep
 ----------
 
 The free list is filled with every descriptor, one per cycle; ``o_init_done`` rises one cycle
-after. Packet and cell counts reset to zero; the pointers and the RAMs are not cleared (a
-pointer is read only where the counts say it is valid, a descriptor only after its enqueue).
+after. Packet and cell counts, the head store's flags, the refill stages and the write buffer
+reset to empty; the pointers and the RAMs are not cleared (a pointer is read only where the
+counts say it is valid, a descriptor and a head-store entry only after they were written).
 
 Assertions
 ----------
 
-Fixed dequeue latency; no dequeue of an empty queue; enqueue and dequeue ports and queues in
-range; no enqueue or dequeue before the init sweep; an enqueue has a free descriptor, has
-cells; free count within the pool; per queue packets within the pool and cell counts
-that do not wrap, and an empty queue holds no cells; the free-list FIFO's own assertions;
-table response two cycles after service. Simulation only (a shadow allocated bit per
-descriptor, under ``ifndef SYNTHESIS``): no descriptor allocated twice, none freed twice, no
-dequeue of a free descriptor.
+Fixed dequeue latency; no dequeue of an empty queue; no dequeue in the cycle after a hold;
+enqueue and dequeue ports and queues in range; no enqueue or dequeue before the init sweep; an
+enqueue has a free descriptor, has cells; free count within the pool; per queue packets within
+the pool, cell counts that do not wrap and do not give back more than they hold, and an empty
+queue holds no cells; the head of a dequeued queue in exactly one place, none for a bypass; no
+two head-store writes of one queue in a cycle; at most one access per descriptor RAM bank and
+cycle, the write buffer within ``WB_D`` entries, no write past an older one to its bank; the
+free-list FIFO's own assertions; table responses two (queue) and three (descriptor) cycles
+after service. Simulation only (a shadow allocated bit per descriptor, under ``ifndef
+SYNTHESIS``): no descriptor allocated twice, none freed twice, no dequeue of a free
+descriptor.
 
 Known limitations
 -----------------
@@ -264,17 +375,29 @@ Known limitations
   (16,384 cells) that takes more than two copies of each buffered frame in one queue, which
   only a replication list naming one port several times, together with the mirror and CPU
   copies to that queue, can make. Asserted, not prevented.
-* ``TBL_QM_PD`` depends on the scheduler honouring ``o_deq_hold``; a scheduler that dequeues
-  in every cycle regardless keeps the access waiting (it is served in the first cycle without
-  a dequeue, or times out in CTL).
+* ``TBL_QM_PD`` and the write buffer depend on the scheduler honouring ``o_deq_hold``
+  (asserted); a scheduler that dequeues regardless keeps a descriptor read waiting and can
+  overflow the write buffer.
+* The write buffer holds back a write only while a read uses its bank. With enqueues in every
+  cycle and reads that keep meeting the oldest write's bank, it can reach its threshold; the
+  holds then stop the dequeues until it drains, which under an unbroken run of enqueues whose
+  descriptors are all in one bank lasts as long as that run (the free list's order decides the
+  banks; consecutive descriptors of the init sweep are in different banks). No run measured
+  how often the hold is raised for the write buffer; the bench's summary line counts the holds
+  honoured.
 
 Verification status
 -------------------
 
-This revision (occupancy outputs, dequeue hold, multicast copies enqueued): lint (Verilator
-``-Wall``, slang) and Verible's format check, and the top-level runs listed in the buffer
-manager's chapter, in which the queue manager takes every enqueue. The dequeue hold is not
-taken by the scheduler yet and no run exercises it. The earlier revisions:
+This revision (head store, banked one-port descriptor RAM with its write buffer, registered
+link writes, cells subtracted from registers): ``make lint`` clean; ``make test TB=bmqm
+CFG=lab`` and ``CFG=edge``: 16 of 16 runs pass in each configuration (smoke, random, sameq,
+exhaust, errors, reset, bank, claim, mcast, adm, bound, errors_mc, exhaust_mc, reset_mc, rate,
+reserve), the bench unchanged: same-cycle enqueue and dequeue for 0, 1, 2 and 3 or more
+packets, back-to-back dequeues of one queue, the fixed dequeue latency, o_pd_free and
+o_q_pkts every cycle, TBL_QM_QUEUE and TBL_QM_PD under traffic. The earlier revision's
+verification (occupancy outputs, dequeue hold, multicast copies enqueued) was lint and the
+top-level runs listed in the buffer manager's chapter. The earlier revisions:
 
 Run with the buffer manager's debug bench (see the buffer manager's chapter):
 lint clean (Verilator ``-Wall``, slang) and the Yosys structural check clean on ``ita_qm`` in

@@ -2,21 +2,21 @@
 //
 // Function: a pool of CFG.NPDS packet descriptors with a free list; per queue (every queue of
 // every port, CPU port included) a linked list of descriptors with head, tail and depth in
-// packets and cells. One enqueue (from BM) and one dequeue (from SCH) per cycle, forwarded
-// when both hit one queue, an empty queue included (the dequeue takes the packet being
-// enqueued). Each descriptor gets the enqueue timestamp i_ts. Exports the cells per queue and
-// per port (admission, watermarks). Serves TBL_QM_QUEUE and TBL_QM_PD on the table-access bus;
-// a TBL_QM_PD read that waited TA_CLAIM_WAIT cycles raises o_deq_hold once (the scheduler
-// leaves out the next cycle's dequeue).
-// Latency: dequeue request (i_deq.vld) to o_deq_rsp QM_DEQ_LAT = 2 cycles; an enqueue in
-// cycle c shows in o_q_pkts, o_q_cells, o_port_cells and o_pd_free in cycle c+1 and can be
-// dequeued in cycle c; a dequeue's cells leave o_q_cells in cycle c+2;
-// o_evt_enq one cycle after the enqueue, o_evt_deq with the dequeue response. Init sweep:
+// packets and cells; the head's packet in a head store (ita_qm_head), refilled from the
+// banked one-port descriptor RAM (ita_qm_desc) off the dequeue path. One enqueue and one
+// dequeue per cycle, forwarded when both hit one queue, an empty queue included. Each
+// descriptor gets the enqueue timestamp i_ts. Exports cells per queue and per port. Serves
+// TBL_QM_QUEUE and TBL_QM_PD; o_deq_hold asks for a cycle without a dequeue (a waiting
+// descriptor read, once per access; the descriptor RAM's write buffer at its threshold).
+// Latency: dequeue request to o_deq_rsp QM_DEQ_LAT = 2 cycles; an enqueue in cycle c shows
+// in o_q_pkts, o_q_cells, o_port_cells and o_pd_free in c+1 and can be dequeued in c; a
+// dequeue's cells leave o_q_cells in c+2; o_evt_enq in c+1, o_evt_deq with the response;
+// table responses 2 (TBL_QM_QUEUE) or 3 (TBL_QM_PD) cycles after service. Init sweep:
 // CFG.NPDS + 1 cycles after reset to o_init_done.
 // Handshakes: i_enq and i_deq without ready, one each per cycle. An enqueue only while
-// o_pd_free is not zero (counting the enqueues of the cycle before); a dequeue only for a
-// queue that holds a packet not yet requested (o_q_pkts, or the packet enqueued in the same
-// cycle). Both asserted.
+// o_pd_free is not zero; a dequeue only for a queue that holds a packet not yet requested
+// (o_q_pkts, or the packet enqueued in the same cycle) and not in the cycle after o_deq_hold.
+// All asserted.
 module ita_qm
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -54,7 +54,6 @@ module ita_qm
   localparam int unsigned TQ = total_queues(CFG);
   localparam int unsigned PDW = pdp_w(CFG);
   localparam int unsigned QSW = qsel_w(CFG);
-  localparam int unsigned PKTW = $bits(qm_pkt_t);
 
   if (!cfg_check(CFG) || (PDW > PD_W) || (CFG.NPDS < 4)) begin : g_cfg_error
     $error("ita_qm: configuration not supported");
@@ -92,25 +91,43 @@ module ita_qm
   logic                                       q_link_re;
   logic                                       bypass;
   logic                                       enq_store;
+  logic                                       enq_head;
+  logic                                       rf_go;
   qm_pkt_t                                    enq_pkt;
 
-  // RAMs
+  // Enqueue stage (the cycle after the enqueue): the stored descriptor
+  logic                                       e_vld_r;
+  logic                                       e_head_r;
+  qid_t                                       e_q_r;
+  pdp_t                                       e_pd_r;
+  qm_pkt_t                                    e_pkt_r;
+
+  // Descriptor RAM and link RAM
   logic                                       ds_re;
   pdp_t                                       ds_raddr;
   qm_pkt_t                                    ds_rdata;
+  logic                                       wb_busy;
   logic                                       lk_re;
   pdp_t                                       lk_raddr;
   pdp_t                                       lk_rdata;
+  pdp_t                                       lk_data;
+  logic                                       lw_vld_r;
+  pdp_t                                       lw_addr_r;
+  pdp_t                                       lw_data_r;
+  logic                                       lk_fwd_r;
+  pdp_t                                       lk_fwd_data_r;
 
-  // Dequeue pipeline, stage 1
+  // Dequeue pipeline: stage 1 (the cycle after the request), then the output register
   logic                                       d1_vld_r;
   logic                                       d1_bypass_r;
   port_t                                      d1_port_r;
   queue_t                                     d1_queue_r;
   qid_t                                       d1_q_r;
   pdp_t                                       d1_pd_r;
-  qm_pkt_t                                    d1_pkt_r;
   qm_pkt_t                                    d1_pkt;
+  logic                                       dec_vld_r;
+  qid_t                                       dec_q_r;
+  logic         [                 CELL_W-1:0] dec_nc_r;
   deq_rsp_t                                   rsp_r;
   cnt_evt_t                                   evt_enq_r;
   cnt_evt_t                                   evt_deq_r;
@@ -132,10 +149,13 @@ module ita_qm
   logic                                       deq_hold_r;
   qid_t                                       ta_q;
   logic                                       a1_vld_r;
+  logic                                       a2_vld_r;
   logic         [               TA_TAG_W-1:0] a1_tag_r;
+  logic         [               TA_TAG_W-1:0] a2_tag_r;
   logic                                       a1_err_r;
   logic                                       a1_pd_r;
   qm_ta_queue_t                               a1_queue_r;
+  pdp_t                                       a2_next_r;
   qm_ta_queue_t                               ta_queue;
   ta_rsp_t                                    ta_rsp_r;
   qm_ta_pd_t                                  ta_pd;
@@ -192,10 +212,10 @@ module ita_qm
       .o_deq_head  (deq_head),
       .o_deq_nhead (deq_nhead),
       .o_link_re   (q_link_re),
-      .i_link_rdata(lk_rdata),
-      .i_dec_vld   (d1_vld_r),
-      .i_dec_q     (d1_q_r),
-      .i_dec_ncells(d1_pkt.ncells),
+      .i_link_rdata(lk_data),
+      .i_dec_vld   (dec_vld_r),
+      .i_dec_q     (dec_q_r),
+      .i_dec_ncells(dec_nc_r),
       .o_q_pkts    (o_q_pkts),
       .o_q_cells   (o_q_cells),
       .o_port_cells(o_port_cells),
@@ -205,39 +225,90 @@ module ita_qm
 
   // A dequeue of an empty queue that is enqueued in the same cycle takes the new packet
   // straight from the enqueue: no descriptor is used.
-  assign bypass    = i_enq.vld && i_deq.vld && (qe == qd) && (deq_n == '0);
+  assign bypass = i_enq.vld && i_deq.vld && (qe == qd) && (deq_n == '0);
   assign enq_store = i_enq.vld && !bypass;
-  assign fl_pop    = enq_store;
+  assign fl_pop = enq_store;
+  // The stored packet becomes its queue's head: the queue was empty, or its one packet is
+  // dequeued in this cycle.
+  assign enq_head  = enq_store && ((enq_n == '0) ||
+      (i_deq.vld && (qe == qd) && (enq_n == pd_cnt_t'(1))));
+  // A dequeue of a queue with two packets or more makes the descriptor after the head the
+  // new head: its packet is read from the descriptor RAM (refill).
+  assign rf_go = i_deq.vld && (deq_n >= pd_cnt_t'(2));
 
   always_comb begin
     enq_pkt        = i_enq.pkt;
     enq_pkt.ts_enq = i_ts;
   end
 
+  // Enqueue stage: the stored descriptor, registered before it fans out to the descriptor
+  // RAM's banks and the head store.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e_vld_r <= 1'b0;
+    end else begin
+      e_vld_r <= enq_store;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enq_store) begin
+      e_head_r <= enq_head;
+      e_q_r    <= qe;
+      e_pd_r   <= fl_head;
+      e_pkt_r  <= enq_pkt;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
-  // Descriptor RAM and descriptor link RAM
-  // Read ports: the dequeue (descriptor of the head, link of the new head), else a table
-  // read of a descriptor (both RAMs). Write ports: the enqueue only.
+  // Descriptor RAM: written from the enqueue stage; read for a refill, else for a table read
+  // of a descriptor (a cycle without a dequeue). Data two cycles after the read request.
   // ---------------------------------------------------------------------------------------
-  assign ds_re    = (i_deq.vld && !bypass) || ta_pd_rd;
-  assign ds_raddr = i_deq.vld ? deq_head : ta_req_r.index[PDW-1:0];
+  assign ds_re    = rf_go || ta_pd_rd;
+  assign ds_raddr = rf_go ? deq_nhead : ta_req_r.index[PDW-1:0];
+
+  ita_qm_desc #(
+      .CFG(CFG)
+  ) u_desc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_wr_vld (e_vld_r),
+      .i_wr_pd  (e_pd_r),
+      .i_wr_pkt (e_pkt_r),
+      .i_rd_vld (ds_re),
+      .i_rd_pd  (ds_raddr),
+      .o_rd_pkt (ds_rdata),
+      .o_wb_busy(wb_busy)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Descriptor link RAM. Read: the dequeue (link of the new head, three or more packets),
+  // else a table read. Write: the new descriptor after the tail of a queue that holds
+  // packets, one cycle after the enqueue from registers; a read of the entry written in its
+  // cycle takes the written value (forwarding register).
+  // ---------------------------------------------------------------------------------------
   assign lk_re    = q_link_re || ta_pd_rd;
   assign lk_raddr = q_link_re ? deq_nhead : ta_req_r.index[PDW-1:0];
 
-  ita_ram_1r1w #(
-      .W(PKTW),
-      .D(CFG.NPDS)
-  ) u_desc (
-      .i_clk  (i_clk),
-      .i_re   (ds_re),
-      .i_raddr(ds_raddr),
-      .o_rdata(ds_rdata),
-      .i_we   (enq_store),
-      .i_waddr(fl_head),
-      .i_wdata(enq_pkt)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lw_vld_r <= 1'b0;
+    end else begin
+      lw_vld_r <= enq_store && (enq_n != '0);
+    end
+  end
 
-  // The new descriptor follows the tail of a queue that holds packets.
+  always_ff @(posedge i_clk) begin
+    if (enq_store) begin
+      lw_addr_r <= enq_tail;
+      lw_data_r <= fl_head;
+    end
+    if (lk_re) begin
+      lk_fwd_r      <= lw_vld_r && (lw_addr_r == lk_raddr);
+      lk_fwd_data_r <= lw_data_r;
+    end
+  end
+
   ita_ram_1r1w #(
       .W(PDW),
       .D(CFG.NPDS)
@@ -246,23 +317,48 @@ module ita_qm
       .i_re   (lk_re),
       .i_raddr(lk_raddr),
       .o_rdata(lk_rdata),
-      .i_we   (enq_store && (enq_n != '0)),
-      .i_waddr(enq_tail),
-      .i_wdata(fl_head)
+      .i_we   (lw_vld_r),
+      .i_waddr(lw_addr_r),
+      .i_wdata(lw_data_r)
+  );
+
+  assign lk_data = lk_fwd_r ? lk_fwd_data_r : lk_rdata;
+
+  // ---------------------------------------------------------------------------------------
+  // Head store: the dequeued packet in stage 1, whatever place its queue's head was in
+  // ---------------------------------------------------------------------------------------
+  ita_qm_head #(
+      .CFG(CFG)
+  ) u_head (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_e_head  (e_vld_r && e_head_r),
+      .i_e_q     (e_q_r),
+      .i_e_pkt   (e_pkt_r),
+      .i_deq_vld (i_deq.vld),
+      .i_deq_q   (qd),
+      .i_bypass  (bypass),
+      .i_enq_pkt (enq_pkt),
+      .i_rf_go   (rf_go),
+      .i_land_pkt(ds_rdata),
+      .o_d1_pkt  (d1_pkt)
   );
 
   // ---------------------------------------------------------------------------------------
-  // Dequeue pipeline: stage 1 has the descriptor (RAM or bypass), then the output register.
-  // The dequeued descriptor returns to the free list in stage 1, after its RAM read.
+  // Dequeue pipeline: stage 1 has the packet, then the output register. The dequeued
+  // descriptor returns to the free list in stage 1; its cells leave the counts in the cycle
+  // after (from a register).
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d1_vld_r      <= 1'b0;
+      dec_vld_r     <= 1'b0;
       rsp_r.vld     <= 1'b0;
       evt_enq_r.vld <= 1'b0;
       evt_deq_r.vld <= 1'b0;
     end else begin
       d1_vld_r      <= i_deq.vld;
+      dec_vld_r     <= d1_vld_r;
       rsp_r.vld     <= d1_vld_r;
       evt_enq_r.vld <= i_enq.vld;
       evt_deq_r.vld <= d1_vld_r;
@@ -277,10 +373,9 @@ module ita_qm
       d1_q_r      <= qd;
       d1_pd_r     <= deq_head;
     end
-    if (bypass) begin
-      d1_pkt_r <= enq_pkt;
-    end
     if (d1_vld_r) begin
+      dec_q_r         <= d1_q_r;
+      dec_nc_r        <= d1_pkt.ncells;
       rsp_r.port      <= d1_port_r;
       rsp_r.queue     <= d1_queue_r;
       rsp_r.pkt       <= d1_pkt;
@@ -293,7 +388,6 @@ module ita_qm
     end
   end
 
-  assign d1_pkt = d1_bypass_r ? d1_pkt_r : ds_rdata;
   assign fl_push = d1_vld_r && !d1_bypass_r;
   assign fl_push_data = d1_pd_r;
 
@@ -303,7 +397,9 @@ module ita_qm
 
   // ---------------------------------------------------------------------------------------
   // Table access: TBL_QM_QUEUE from the queue flops, TBL_QM_PD from the RAMs in a cycle
-  // without a dequeue. Both read only. Response two cycles after the access is served.
+  // without a dequeue and with the write buffer below its threshold. Both read only.
+  // Response two cycles after a queue read or an error is served, three after a descriptor
+  // read (the descriptor RAM's data comes two cycles after its read request).
   // ---------------------------------------------------------------------------------------
   assign ta_own = i_ta_req.vld &&
       ((i_ta_req.table_id == TBL_QM_QUEUE) || (i_ta_req.table_id == TBL_QM_PD));
@@ -311,17 +407,18 @@ module ita_qm
   assign ta_bad = ta_req_r.wr || (ta_is_q ? (32'(ta_req_r.index) >= TQ) :
       (32'(ta_req_r.index) >= CFG.NPDS));
   assign ta_q = (ta_is_q && !ta_bad) ? qid_t'(ta_req_r.index) : '0;
-  assign ta_pd_rd = ta_pend_r && !ta_is_q && !ta_bad && !i_deq.vld;
+  assign ta_pd_rd = ta_pend_r && !ta_is_q && !ta_bad && !i_deq.vld && !wb_busy;
 
   // A descriptor read that waited TA_CLAIM_WAIT cycles asks the scheduler for one cycle
-  // without a dequeue (once per access).
+  // without a dequeue (once per access); a write buffer at its threshold asks for cycles
+  // without a dequeue until it drains below it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ta_wait_r  <= '0;
       ta_held_r  <= 1'b0;
       deq_hold_r <= 1'b0;
     end else begin
-      deq_hold_r <= 1'b0;
+      deq_hold_r <= wb_busy;
       if (ta_own) begin
         ta_wait_r <= '0;
         ta_held_r <= 1'b0;
@@ -342,6 +439,7 @@ module ita_qm
     if (!i_rst_n) begin
       ta_pend_r <= 1'b0;
       a1_vld_r  <= 1'b0;
+      a2_vld_r  <= 1'b0;
       ta_rsp_r  <= '0;
     end else begin
       if (ta_own) begin
@@ -350,13 +448,19 @@ module ita_qm
         ta_pend_r <= 1'b0;
       end
       a1_vld_r <= ta_serve;
+      a2_vld_r <= a1_vld_r && a1_pd_r && !a1_err_r;
       // The bus is the OR of every unit's response: all zero between responses.
       ta_rsp_r <= '0;
-      if (a1_vld_r) begin
+      if (a1_vld_r && !(a1_pd_r && !a1_err_r)) begin
         ta_rsp_r.vld   <= 1'b1;
         ta_rsp_r.tag   <= a1_tag_r;
         ta_rsp_r.err   <= a1_err_r;
-        ta_rsp_r.rdata <= a1_err_r ? '0 : (a1_pd_r ? TA_DATA_W'(ta_pd) : TA_DATA_W'(a1_queue_r));
+        ta_rsp_r.rdata <= a1_err_r ? '0 : TA_DATA_W'(a1_queue_r);
+      end else if (a2_vld_r) begin
+        ta_rsp_r.vld   <= 1'b1;
+        ta_rsp_r.tag   <= a2_tag_r;
+        ta_rsp_r.err   <= 1'b0;
+        ta_rsp_r.rdata <= TA_DATA_W'(ta_pd);
       end
     end
   end
@@ -371,11 +475,17 @@ module ita_qm
       a1_pd_r    <= !ta_is_q;
       a1_queue_r <= ta_queue;
     end
+    // A descriptor read: the link RAM's data is there in stage 1, the descriptor RAM's in
+    // stage 2.
+    if (a1_vld_r) begin
+      a2_tag_r  <= a1_tag_r;
+      a2_next_r <= lk_data;
+    end
   end
 
   always_comb begin
     ta_pd          = '0;
-    ta_pd.next     = pd_ptr_t'(lk_rdata);
+    ta_pd.next     = pd_ptr_t'(a2_next_r);
     ta_pd.head     = ds_rdata.head;
     ta_pd.ncells   = ds_rdata.ncells;
     ta_pd.len      = ds_rdata.len;
@@ -417,8 +527,15 @@ module ita_qm
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq.vld |-> ##QM_DEQ_LAT o_deq_rsp.vld)
   else $error("ita_qm: dequeue response not at the fixed latency");
   a_ta_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_serve |-> ##2 o_ta_rsp.vld)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ta_serve && !ta_pd_rd |-> ##2 o_ta_rsp.vld)
   else $error("ita_qm: table response not two cycles after the access");
+  a_ta_pd_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ta_pd_rd |-> ##3 o_ta_rsp.vld)
+  else $error("ita_qm: descriptor table response not three cycles after the access");
+  a_wb_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(deq_hold_r) |-> !i_deq.vld)
+  else $error("ita_qm: dequeue request in the cycle after a dequeue hold");
 
   // Shadow state of every descriptor, for the assertions only: simulation keeps it,
   // synthesis has no use for it. A descriptor is allocated from its pop until its push.

@@ -8,6 +8,15 @@ package ita_qm_pkg;
   // Cycles from a dequeue request (i_deq.vld) to its response (o_deq_rsp.vld).
   localparam int unsigned QM_DEQ_LAT = 2;
 
+  // Descriptor RAM write buffer: entries, and the fill from which the queue manager asks for
+  // a cycle without a dequeue (reads stop within three cycles, so WB_D = WB_TH + 3 suffice).
+  localparam int unsigned WB_TH = 3;
+  localparam int unsigned WB_D = WB_TH + 3;
+
+  // Depth of the deepest one-port macro shape of the ASAP7 flow (fakeram7_2048x39): the
+  // descriptor RAM is split into banks of at most this many descriptors, two at least.
+  localparam int unsigned QM_BANK_MAX_D = 2048;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // The functions take the whole configuration record and read only some of its fields.
 
@@ -19,6 +28,11 @@ package ita_qm_pkg;
   // Bits of the queue index within a port.
   function automatic int unsigned qsel_w(cfg_t c);
     return (c.NQUEUES > 1) ? $clog2(c.NQUEUES) : 0;
+  endfunction
+
+  // Banks of the descriptor RAM (descriptor d in bank d mod banks).
+  function automatic int unsigned qm_desc_banks(cfg_t c);
+    return (c.NPDS > 2 * QM_BANK_MAX_D) ? (c.NPDS / QM_BANK_MAX_D) : 2;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

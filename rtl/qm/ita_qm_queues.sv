@@ -10,9 +10,11 @@
 //   1 packet : head and tail become the new packet;
 //   2 packets: head moves to the tail, the new packet is after it;
 //   3 or more: head moves on, the new packet is the tail.
-// Cells are added at the enqueue and subtracted one cycle after the dequeue (the count comes
-// with the dequeued descriptor from the descriptor RAM).
-// Latency: state updated at the end of the cycle of the request; o_q_pkts is registered.
+// Cells are added at the enqueue; a dequeued packet's cells (i_dec, two cycles after the
+// dequeue, from a register) are subtracted from the outputs in that cycle and from the count
+// registers at its end.
+// Latency: state updated at the end of the cycle of the request; o_q_pkts is registered;
+// o_q_cells and o_port_cells are the count registers less the decrement of the cycle.
 // Handshakes: none; one enqueue and one dequeue per cycle, without ready.
 module ita_qm_queues
   import ita_cfg_pkg::*;
@@ -39,7 +41,7 @@ module ita_qm_queues
     output logic                                 o_link_re,     // next of new head
     // Link RAM read data (read of the previous cycle)
     input  logic         [       pdp_w(CFG)-1:0] i_link_rdata,
-    // Cells of a dequeued packet, one cycle after its dequeue
+    // Cells of a dequeued packet, two cycles after its dequeue (a register)
     input  logic                                 i_dec_vld,
     input  qid_t                                 i_dec_q,
     input  logic         [           CELL_W-1:0] i_dec_ncells,
@@ -80,7 +82,7 @@ module ita_qm_queues
   logic      [ TQ-1:0] tail_we;  // ... its tail
   logic      [ TQ-1:0] enq_hit;  // enqueue to the queue this cycle
   logic      [ TQ-1:0] deq_hit;  // dequeue from the queue this cycle
-  logic      [ TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue last cycle
+  logic      [ TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue two cycles ago
   cell_cnt_t [NPA-1:0] pcells_r;
   pdp_t                deq_nhead_sel;
   logic                pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
@@ -178,7 +180,7 @@ module ita_qm_queues
     assign dec_hit[q] = dec;
 
     assign o_q_pkts[q] = pkts_r[q];
-    assign o_q_cells[q] = cells_r[q];
+    assign o_q_cells[q] = cells_r[q] - (dec ? cell_cnt_t'(i_dec_ncells) : '0);
   end
 
   // Cells per port: the same updates, summed over the port's queues (the global queue id's
@@ -199,7 +201,7 @@ module ita_qm_queues
       end
     end
 
-    assign o_port_cells[p] = pcells_r[p];
+    assign o_port_cells[p] = pcells_r[p] - (dec ? cell_cnt_t'(i_dec_ncells) : '0);
 
     a_port_cells_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -237,7 +239,7 @@ module ita_qm_queues
     o_ta_entry.nhead = pd_ptr_t'(nhead_r[i_ta_q[QIW-1:0]]);
     o_ta_entry.tail  = pd_ptr_t'(tail_r[i_ta_q[QIW-1:0]]);
     o_ta_entry.pkts  = pkts_r[i_ta_q[QIW-1:0]];
-    o_ta_entry.cells = cells_r[i_ta_q[QIW-1:0]];
+    o_ta_entry.cells = o_q_cells[i_ta_q[QIW-1:0]];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -267,13 +269,18 @@ module ita_qm_queues
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         enq_hit[q] |-> (33'(cells_r[q]) + 33'(i_enq_ncells) < 33'(1) << (CELL_W + 1)))
     else $error("ita_qm_queues: cell count of queue %0d wraps", q);
-    // An empty queue holds no cells once its last dequeue has been counted.
+    // An empty queue holds no cells once its last dequeue has been counted (two cycles).
     a_cells_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (pkts_r[q] == '0) && !dec_hit[q] && !$past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (pkts_r[q] == '0) && !$past(
         deq_hit[q]
-    ) |-> (cells_r[q] == '0))
+    ) && !$past(
+        deq_hit[q], 2
+    ) |-> (o_q_cells[q] == '0))
     else $error("ita_qm_queues: empty queue %0d holds cells", q);
+    a_dec_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dec_hit[q] |-> (cells_r[q] >= cell_cnt_t'(i_dec_ncells)))
+    else $error("ita_qm_queues: queue %0d gives back more cells than it holds", q);
   end
 
 endmodule : ita_qm_queues
