@@ -96,9 +96,11 @@ Function
   is the number of cells of the packets in queue q: the cells of an enqueue added in the cycle
   after it, the cells of a dequeued packet subtracted two cycles after the request (the
   response cycle). The dequeued packet's cell count is registered in the cycle after the
-  request (stage 1) and, in the response cycle, subtracted from the count register on the
-  output and from the register at the cycle's end, so no RAM output reaches a counter's adder
-  in one cycle. ``o_port_cells[p]`` is the same sum over all queues of port p (CPU port last). A
+  request (stage 1); in the response cycle one subtractor forms the decremented queue's count
+  (and one its port's), which the output shows for that queue, and each queue's one adder
+  adds its operand (the enqueue's cells, the decrement's negative or their difference, formed
+  once for all queues) into its register at the cycle's end, so no RAM output reaches a
+  counter's adder in one cycle. ``o_port_cells[p]`` is the same sum over all queues of port p (CPU port last). A
   copy of a multicast frame counts the frame's cells in its own queue, so the sums over queues,
   and even one queue's count (two copies of a frame in one queue: a list entry, the mirror copy
   and the CPU copy can name the same queue), can exceed the buffer; a count that would wrap its
@@ -237,7 +239,8 @@ after the head with the forwarding of the link RAM data of the previous cycle in
 RAM's read address and the refill's address register; the refill data (one-port bank output,
 an 8-to-1 bank select, the forwarding select) into the response register of a dequeue that
 follows a dequeue of its queue in the cycle before; per queue, a 15-bit increment or
-decrement of the packet count and a 15-bit add and subtract of the cell count, from registers.
+decrement of the packet count and one 15-bit add of the cell count; the decremented queue's
+count (a 72-to-1 select and a 15-bit add from registers) onto ``o_q_cells``.
 
 RAMs
 ----
@@ -259,8 +262,8 @@ netlists are under Verification status.
      - one port per bank (``ita_ram_1p``)
      - per cycle one read (refill, else table read) and up to two writes, in different banks
      - ``fakeram7_2048x39``, 7 x 1, 56 (``fakeram7_128x64``, 5 x 1, 10)
-   * - head store A and B (``qm_pkt_t`` per queue)
-     - 267 x 72 each (267 x 20)
+   * - head store A and B (``qm_pkt_t`` per queue id value)
+     - 267 x 128 each, 72 used (267 x 32, 20 used)
      - one read, one write (``ita_ram_1r1w``)
      - read: one (dequeue); write: one (A: enqueue stage, B: landing register)
      - ``fakeregfile_128x64``, 5 x 1, 10 for both (``fakeregfile_32x46``, 6 x 1, 12)
@@ -269,14 +272,14 @@ netlists are under Verification status.
      - one read, one write
      - read: one (dequeue with three or more packets, else table read); write: one (one cycle
        after an enqueue into a queue that holds packets, from registers)
-     - ``fakeregfile_128x64``, four entries per 56-bit word, 1 x 32, 32 (register-file
-       tiles, packed)
+     - ``fakeregfile_128x64``, four entries per 56-bit word, 1 x 32, 32
+       (``fakeregfile_64x64``, entries packed into its words, 1)
    * - free list
      - 14 x 16,384 (8 x 256)
      - one read, one write
      - one push (dequeue), one pop (enqueue)
-     - ``fakeregfile_128x64``, four entries per word, 1 x 32, 32 (register-file tiles,
-       packed)
+     - ``fakeregfile_128x64``, four entries per word, 1 x 32, 32 (``fakeregfile_64x64``,
+       packed, 1)
 
 The link RAM and the free list stay on one-read one-write register-file tiles: each needs a
 read and a write in the same cycle, and the link RAM's read lands in the next cycle for
@@ -395,7 +398,17 @@ CFG=lab`` and ``CFG=edge``: 16 of 16 runs pass in each configuration (smoke, ran
 exhaust, errors, reset, bank, claim, mcast, adm, bound, errors_mc, exhaust_mc, reset_mc, rate,
 reserve), the bench unchanged: same-cycle enqueue and dequeue for 0, 1, 2 and 3 or more
 packets, back-to-back dequeues of one queue, the fixed dequeue latency, o_pd_free and
-o_q_pkts every cycle, TBL_QM_QUEUE and TBL_QM_PD under traffic. The earlier revision's
+o_q_pkts every cycle, TBL_QM_QUEUE and TBL_QM_PD under traffic; ``make elab`` clean.
+
+Synthesis (ASAP7 slow corner, no timing at this step): Lab-min, ``make synth-unit UNIT=qm
+UNIT_STEP=synth ITA_CFG=lab``: 42,451 cells, 4,663 flip-flops, 24 macros (10
+``fakeram7_128x64``, 12 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``), 10,259.5 um2, within
+the specification's 60,000 cells and past its aim of 40,000 (17,316 cells before the head
+store). Edge-switch, ``make synth-unit UNIT=qm UNIT_STEP=synth``, on the first revision of
+the head store (cell counts subtracted per queue, before the shared decrement and the decoded
+count cases of this revision): 113,408 cells, 9,087 flip-flops, 130 macros (56
+``fakeram7_2048x39``, 74 ``fakeregfile_128x64``), 221,472.7 um2, against 146,556 cells and 704
+macros before. The earlier revision's
 verification (occupancy outputs, dequeue hold, multicast copies enqueued) was lint and the
 top-level runs listed in the buffer manager's chapter. The earlier revisions:
 

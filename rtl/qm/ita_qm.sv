@@ -83,9 +83,11 @@ module ita_qm
   // Enqueue and dequeue of this cycle
   qid_t                                       qe;
   qid_t                                       qd;
-  pd_cnt_t                                    enq_n;
+  logic                                       enq_n0;
+  logic                                       enq_n1;
   pdp_t                                       enq_tail;
-  pd_cnt_t                                    deq_n;
+  logic                                       deq_n0;
+  logic                                       deq_ge2;
   pdp_t                                       deq_head;
   pdp_t                                       deq_nhead;
   logic                                       q_link_re;
@@ -204,11 +206,13 @@ module ita_qm
       .i_enq_q     (qe),
       .i_enq_pd    (fl_head),
       .i_enq_ncells(i_enq.pkt.ncells),
-      .o_enq_n     (enq_n),
+      .o_enq_n0    (enq_n0),
+      .o_enq_n1    (enq_n1),
       .o_enq_tail  (enq_tail),
       .i_deq_go    (i_deq.vld),
       .i_deq_q     (qd),
-      .o_deq_n     (deq_n),
+      .o_deq_n0    (deq_n0),
+      .o_deq_ge2   (deq_ge2),
       .o_deq_head  (deq_head),
       .o_deq_nhead (deq_nhead),
       .o_link_re   (q_link_re),
@@ -225,16 +229,15 @@ module ita_qm
 
   // A dequeue of an empty queue that is enqueued in the same cycle takes the new packet
   // straight from the enqueue: no descriptor is used.
-  assign bypass = i_enq.vld && i_deq.vld && (qe == qd) && (deq_n == '0);
+  assign bypass = i_enq.vld && i_deq.vld && (qe == qd) && deq_n0;
   assign enq_store = i_enq.vld && !bypass;
   assign fl_pop = enq_store;
   // The stored packet becomes its queue's head: the queue was empty, or its one packet is
   // dequeued in this cycle.
-  assign enq_head  = enq_store && ((enq_n == '0) ||
-      (i_deq.vld && (qe == qd) && (enq_n == pd_cnt_t'(1))));
+  assign enq_head = enq_store && (enq_n0 || (i_deq.vld && (qe == qd) && enq_n1));
   // A dequeue of a queue with two packets or more makes the descriptor after the head the
   // new head: its packet is read from the descriptor RAM (refill).
-  assign rf_go = i_deq.vld && (deq_n >= pd_cnt_t'(2));
+  assign rf_go = i_deq.vld && deq_ge2;
 
   always_comb begin
     enq_pkt        = i_enq.pkt;
@@ -294,7 +297,7 @@ module ita_qm
     if (!i_rst_n) begin
       lw_vld_r <= 1'b0;
     end else begin
-      lw_vld_r <= enq_store && (enq_n != '0);
+      lw_vld_r <= enq_store && !enq_n0;
     end
   end
 

@@ -41,6 +41,9 @@ module ita_qm_head
 
   localparam int unsigned TQ = total_queues(CFG);
   localparam int unsigned QIW = $clog2(TQ);
+  // Store depth: every queue-id value of QIW bits, so that a read address is always in range
+  // (a request before reset leaves may carry any id); the tiles are as deep either way.
+  localparam int unsigned SD = 1 << QIW;
   localparam int unsigned PKTW = $bits(qm_pkt_t);
 
   typedef logic [QIW-1:0] qix_t;
@@ -137,7 +140,7 @@ module ita_qm_head
 
   ita_ram_1r1w #(
       .W(PKTW),
-      .D(TQ)
+      .D(SD)
   ) u_store_a (
       .i_clk  (i_clk),
       .i_re   (i_deq_vld),
@@ -150,7 +153,7 @@ module ita_qm_head
 
   ita_ram_1r1w #(
       .W(PKTW),
-      .D(TQ)
+      .D(SD)
   ) u_store_b (
       .i_clk  (i_clk),
       .i_re   (i_deq_vld),

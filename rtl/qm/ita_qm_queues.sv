@@ -30,12 +30,14 @@ module ita_qm_queues
     input  qid_t                                 i_enq_q,
     input  logic         [       pdp_w(CFG)-1:0] i_enq_pd,
     input  logic         [           CELL_W-1:0] i_enq_ncells,
-    output pd_cnt_t                              o_enq_n,       // packets before
+    output logic                                 o_enq_n0,      // no packet before
+    output logic                                 o_enq_n1,      // one packet before
     output logic         [       pdp_w(CFG)-1:0] o_enq_tail,
     // Dequeue
     input  logic                                 i_deq_go,
     input  qid_t                                 i_deq_q,
-    output pd_cnt_t                              o_deq_n,       // packets before
+    output logic                                 o_deq_n0,      // no packet before
+    output logic                                 o_deq_ge2,     // two or more before
     output logic         [       pdp_w(CFG)-1:0] o_deq_head,
     output logic         [       pdp_w(CFG)-1:0] o_deq_nhead,
     output logic                                 o_link_re,     // next of new head
@@ -59,6 +61,7 @@ module ita_qm_queues
   localparam int unsigned QIW = $clog2(TQ);  // index bits of the queue arrays
   localparam int unsigned NPA = all_ports(CFG);
   localparam int unsigned QSW = qsel_w(CFG);  // queue bits of a global queue id
+  localparam int unsigned PIW = $clog2(NPA);  // index bits of the port arrays
 
   if (!cfg_check(CFG) || (PDW > PD_W)) begin : g_cfg_error
     $error("ita_qm_queues: configuration not supported");
@@ -83,18 +86,31 @@ module ita_qm_queues
   logic      [ TQ-1:0] enq_hit;  // enqueue to the queue this cycle
   logic      [ TQ-1:0] deq_hit;  // dequeue from the queue this cycle
   logic      [ TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue two cycles ago
+  logic      [ TQ-1:0] n0;  // the queue holds no packet
+  logic      [ TQ-1:0] n1;  // ... one packet
+  logic      [ TQ-1:0] ge3;  // ... three or more
   cell_cnt_t [NPA-1:0] pcells_r;
   pdp_t                deq_nhead_sel;
+  cell_cnt_t           enq_cells;
+  cell_cnt_t           dec_neg;
+  cell_cnt_t           cells_diff;
+  cell_cnt_t           cells_dec;
+  cell_cnt_t           pcells_dec;
+  logic      [PIW-1:0] dec_port;
   logic                pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
   qid_t                pend_q_r;
 
-  assign o_enq_n = pkts_r[i_enq_q[QIW-1:0]];
+  // The packet-count cases of each queue are decoded from its register, then selected by the
+  // request's queue id (a one-bit select instead of a count select and a compare).
+  assign o_enq_n0 = n0[i_enq_q[QIW-1:0]];
+  assign o_enq_n1 = n1[i_enq_q[QIW-1:0]];
   assign o_enq_tail = tail_r[i_enq_q[QIW-1:0]];
-  assign o_deq_n = pkts_r[i_deq_q[QIW-1:0]];
+  assign o_deq_n0 = n0[i_deq_q[QIW-1:0]];
+  assign o_deq_ge2 = !n0[i_deq_q[QIW-1:0]] && !n1[i_deq_q[QIW-1:0]];
   assign o_deq_head = head_r[i_deq_q[QIW-1:0]];
   assign deq_nhead_sel = nhead_r[i_deq_q[QIW-1:0]];
   assign o_deq_nhead = (pend_r && (pend_q_r == i_deq_q)) ? i_link_rdata : deq_nhead_sel;
-  assign o_link_re = i_deq_go && (o_deq_n >= pd_cnt_t'(3));
+  assign o_link_re = i_deq_go && ge3[i_deq_q[QIW-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,6 +125,16 @@ module ita_qm_queues
       pend_q_r <= i_deq_q;
     end
   end
+
+  // Cell-count terms formed once: the enqueue's cells, the decrement's negative and their
+  // difference (operands of the per-queue adders), and the decremented queue's and port's
+  // counts as the outputs show them in the decrement's cycle.
+  assign enq_cells  = cell_cnt_t'(i_enq_ncells);
+  assign dec_neg    = cell_cnt_t'(0) - cell_cnt_t'(i_dec_ncells);
+  assign cells_diff = enq_cells + dec_neg;
+  assign cells_dec  = cells_r[i_dec_q[QIW-1:0]] + dec_neg;
+  assign pcells_dec = pcells_r[dec_port] + dec_neg;
+  assign dec_port   = PIW'(i_dec_q >> QSW);
 
   for (genvar q = 0; q < TQ; q++) begin : g_q
     logic      e;
@@ -127,6 +153,9 @@ module ita_qm_queues
     assign d        = i_deq_go && (i_deq_q == qid_t'(q));
     assign dec      = i_dec_vld && (i_dec_q == qid_t'(q));
     assign n        = pkts_r[q];
+    assign n0[q]    = (n == '0);
+    assign n1[q]    = (n == pd_cnt_t'(1));
+    assign ge3[q]   = (n >= pd_cnt_t'(3));
     assign link_hit = pend_r && (pend_q_r == qid_t'(q));
     assign nh_eff   = link_hit ? i_link_rdata : nhead_r[q];
 
@@ -138,29 +167,30 @@ module ita_qm_queues
       if (e && !d) begin
         pkts_nxt = n + 1'b1;
         tail_nxt = i_enq_pd;
-        if (n == '0) begin
+        if (n0[q]) begin
           head_nxt = i_enq_pd;
-        end else if (n == pd_cnt_t'(1)) begin
+        end else if (n1[q]) begin
           nhead_nxt = i_enq_pd;
         end
       end else if (d && !e) begin
         pkts_nxt = n - 1'b1;
         head_nxt = nh_eff;
-      end else if (e && d && (n != '0)) begin
+      end else if (e && d && !n0[q]) begin
         tail_nxt = i_enq_pd;
-        if (n == pd_cnt_t'(1)) begin
+        if (n1[q]) begin
           head_nxt = i_enq_pd;
         end else begin
           head_nxt = nh_eff;
-          if (n == pd_cnt_t'(2)) begin
+          if (!ge3[q]) begin
             nhead_nxt = i_enq_pd;
           end
         end
       end
     end
 
-    assign cells_nxt = cells_r[q] + (e ? cell_cnt_t'(i_enq_ncells) : '0) -
-        (dec ? cell_cnt_t'(i_dec_ncells) : '0);
+    // One adder per queue: the operand is the enqueue's cells, the decrement's negative or
+    // their difference, each formed once for all queues.
+    assign cells_nxt = cells_r[q] + ((e && dec) ? cells_diff : e ? enq_cells : dec ? dec_neg : '0);
 
     // The pointers change only with a request on the queue, the head's successor also when
     // the link RAM data for this queue arrives (nh_eff); otherwise each next value is the
@@ -180,7 +210,7 @@ module ita_qm_queues
     assign dec_hit[q] = dec;
 
     assign o_q_pkts[q] = pkts_r[q];
-    assign o_q_cells[q] = cells_r[q] - (dec ? cell_cnt_t'(i_dec_ncells) : '0);
+    assign o_q_cells[q] = dec ? cells_dec : cells_r[q];
   end
 
   // Cells per port: the same updates, summed over the port's queues (the global queue id's
@@ -196,12 +226,11 @@ module ita_qm_queues
       if (!i_rst_n) begin
         pcells_r[p] <= '0;
       end else if (e || dec) begin
-        pcells_r[p] <= pcells_r[p] + (e ? cell_cnt_t'(i_enq_ncells) : '0) -
-            (dec ? cell_cnt_t'(i_dec_ncells) : '0);
+        pcells_r[p] <= pcells_r[p] + ((e && dec) ? cells_diff : e ? enq_cells : dec_neg);
       end
     end
 
-    assign o_port_cells[p] = pcells_r[p] - (dec ? cell_cnt_t'(i_dec_ncells) : '0);
+    assign o_port_cells[p] = dec ? pcells_dec : pcells_r[p];
 
     a_port_cells_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
