@@ -399,6 +399,13 @@ exhaust, errors, reset, bank, claim, mcast, adm, bound, errors_mc, exhaust_mc, r
 reserve), the bench unchanged: same-cycle enqueue and dequeue for 0, 1, 2 and 3 or more
 packets, back-to-back dequeues of one queue, the fixed dequeue latency, o_pd_free and
 o_q_pkts every cycle, TBL_QM_QUEUE and TBL_QM_PD under traffic; ``make elab`` clean.
+Top-level runs of Lab-min (``make test TB=top CFG=lab``, these runs of it, one build) pass:
+random_unicast, incast (MEASURE incast_port0_idle_cycles 0, incast_lost_to_other_ports 0),
+dwrr (dwrr_max_share_error 10 basis points), shaper (queue 0, port 5 basis points),
+idle_latency (35, 19, 36 and 20 cycles for 64-byte, 1,500-byte, routed 64-byte and routed
+1,500-byte frames, as before the head store; at most 40), mc_random, obs_exact (every
+watermark and histogram bin against the model's cycle counts), buffer_exhaust and
+reset_traffic.
 
 Synthesis (ASAP7 slow corner, no timing at this step): Lab-min, ``make synth-unit UNIT=qm
 UNIT_STEP=synth ITA_CFG=lab``: 42,451 cells, 4,663 flip-flops, 24 macros (10
