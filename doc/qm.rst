@@ -405,7 +405,22 @@ dwrr (dwrr_max_share_error 10 basis points), shaper (queue 0, port 5 basis point
 idle_latency (35, 19, 36 and 20 cycles for 64-byte, 1,500-byte, routed 64-byte and routed
 1,500-byte frames, as before the head store; at most 40), mc_random, obs_exact (every
 watermark and histogram bin against the model's cycle counts), buffer_exhaust and
-reset_traffic.
+reset_traffic. Top-level runs of the Edge-switch (``CFG=edge``, one build) that finished:
+line_rate (20,000 frames, MEASURE line_rate_zero_drops 0), idle_latency (36, 19, 36 and 19
+cycles, as before; at most 40) and incast (port 0 idle 0 cycles, 0 frames lost to the other
+ports) pass; dwrr, random_unicast, shaper, mc_random, obs_exact, buffer_exhaust and
+reset_traffic of the Edge-switch had not finished when this was written (not a pass).
+
+Layout, ``make synth-unit UNIT=qm UNIT_STEP=place`` on the first revision of the head store:
+not finished. On a machine shared with other layouts (load average 35 to 50 on 8 cores)
+synthesis took 55 minutes and the floorplan 20; the floorplan's worst slack, -1,483 ps from
+the free list's fill sweep to its output buffer through the free list's write data, which
+drives 131 register-file tile pins unbuffered, is not a timing result (the floorplan's repair
+is skipped for a unit with more than 64 macros); the macros were placed by the macro array in
+4 shelves on a 750 um square die; global placement had started. There is no placed figure of
+this design, and none of the revision with the shared decrement. Not run: coverage
+measurement, formal proofs of this unit, a measurement of how often the write buffer raises
+the hold.
 
 Synthesis (ASAP7 slow corner, no timing at this step): Lab-min, ``make synth-unit UNIT=qm
 UNIT_STEP=synth ITA_CFG=lab``: 42,451 cells, 4,663 flip-flops, 24 macros (10
