@@ -407,9 +407,9 @@ idle_latency (35, 19, 36 and 20 cycles for 64-byte, 1,500-byte, routed 64-byte a
 watermark and histogram bin against the model's cycle counts), buffer_exhaust and
 reset_traffic. Top-level runs of the Edge-switch (``CFG=edge``, one build) that finished:
 line_rate (20,000 frames, MEASURE line_rate_zero_drops 0), idle_latency (36, 19, 36 and 19
-cycles, as before; at most 40) and incast (port 0 idle 0 cycles, 0 frames lost to the other
-ports) pass; dwrr, random_unicast, shaper, mc_random, obs_exact, buffer_exhaust and
-reset_traffic of the Edge-switch had not finished when this was written (not a pass).
+cycles, as before; at most 40), incast (port 0 idle 0 cycles, 0 frames lost to the other
+ports), random_unicast and dwrr (dwrr_max_share_error 16 basis points) pass; shaper, mc_random, obs_exact, buffer_exhaust
+and reset_traffic of the Edge-switch had not finished when this was written (not a pass).
 
 Layout, ``make synth-unit UNIT=qm UNIT_STEP=place`` on the first revision of the head store:
 not finished. On a machine shared with other layouts (load average 35 to 50 on 8 cores)
