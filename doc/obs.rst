@@ -516,7 +516,7 @@ RAMs and registers
 Array          Edge-switch                    Lab-min                    Wrapper
 ============== ============================== ========================== ===================
 record bytes   512 x 576 (288 slots x 2)      128 x 384 (48 slots x 8)   ``ita_ram_1r1w``
-metadata       128 x 256                      128 x 16                   ``ita_ram_1r1w``
+metadata       128 x 256                      128 x 32 (16 used)         ``ita_ram_1r1w``
 free slots     288 flags                      48 flags                   registers
 entry map      256 x 9 flops                  16 x 6 flops               registers
 VALID          256 flops                      16 flops                   registers
@@ -560,7 +560,7 @@ ita_obs_cap_match capture trigger: parse-side compare (P1), join register, decis
                   compare (J1)
 ita_obs_cap_store capture records: frame ring, free spare slots, entry map,
                   VALID bits, byte and metadata RAMs and their reads
-ita_obs_trace     packet tracer: input register, record RAM in sixteen banks, its tables (chapter
+ita_obs_trace     packet tracer: input register, record RAM in slot or stage banks, its tables (chapter
                   "Packet tracer")
 ita_ing_evt       (ING) counting slots of the ingress drops and their bulk-event merge
 ================= =========================================================================
@@ -673,18 +673,28 @@ deferred event):
 =============== ======================= ======================= ========================
 Bank            Edge-switch (W x D)     Lab-min (W x D)         Access rate
 =============== ======================= ======================= ========================
-RX, TX          128 x 9 each            128 x 5 each            1 read + 1 write / cycle
+RX, TX          128 x 32 each (9 used)  128 x 32 each (5 used)  1 read + 1 write / cycle
 ENQ, DEQ,       128 x 72 each           128 x 20 each           1 read + 1 write / cycle
 QDROP, MC_COPY,
 MC_QDROP
 DROP_ING,       128 x 32 each           128 x 32 each           1 read + 1 write / cycle
 DROP_CORE,
 MC_DROP
-EM              128 x 8                 128 x 8                 1 read + 1 write / cycle
+EM              64 x 32 (8 used)        64 x 32 (8 used)        1 read + 1 write / cycle
 HIST            64 x 576                64 x 160                1 read + 1 write / cycle
 =============== ======================= ======================= ========================
 
-The snapshot RAMs double these figures. The RAM contents are never trusted: the init sweep
+The snapshot RAMs double these figures. A counter or snapshot RAM has at least 32 words
+(``ita_obs_pkg::CNT_RAM_MIN_D``) even where its bank has fewer entries (the port banks and
+the maintenance bank): the RAM map keeps an array of fewer than 16 words in flops and an
+array of 16 words of 128 bits too, where each bit takes a flip-flop, a share of the write
+decoder and of the read multiplexer, while at 32 words the same array is three
+register-file tiles of 32 x 46 (two for 64 bits). The words past the bank's entries are never
+addressed; the sweep writes only the entries. The capture metadata RAM follows the same rule
+(below). This costs placement area (each tile with its halo is larger than the few words of
+flops it replaces) for fewer cells (figures under "Size").
+
+The RAM contents are never trusted: the init sweep
 clears the counters and the snapshot RAMs, the reset clears the flags (a deferred count is
 read only under its flag).
 
@@ -742,6 +752,58 @@ Assertions
 * ``ita_ing_evt``: no counting slot overflows; every event popped is counted in a slot; the
   bulk event's packet count is not zero; the reason is an ingress reason.
 * ``ita_ing_port``: no drop event finds its FIFO full.
+
+Size per configuration
+----------------------
+
+Lab-min, ``make synth-unit UNIT=obs UNIT_STEP=synth ITA_CFG=lab`` (the flow's synthesis
+statistics as ``syn/unit/summary.sh`` prints them; cells with RAM macros, area in um2 of cells
+and macros without halo):
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flip-flops
+     - Macros
+     - Area
+   * - Slot banks of 4 words in the tracer, counter and capture metadata RAMs of their
+       entries' depth
+     - 196,518
+     - 31,300
+     - 59
+     - 33,450.0
+   * - Stage banks in the tracer ("Packet tracer", Record RAM), counter, snapshot and
+       capture metadata RAMs of at least 32 words ("RAMs")
+     - 116,299
+     - 15,955
+     - 98
+     - 28,631.7
+
+The specification's limit for a Lab-min unit laid out alone is 60,000 cells after synthesis
+(40,000 aimed at; chapter "Implementation: synthesis, timing and layout"): OBS is past it by
+56,299 cells. Where the cells are, from a synthesis of the unit to generic gates that keeps
+each gate's source line (run outside the make targets; shares of that netlist's gates, not
+flow cells): the twelve counter banks with their snapshot-copy flags about 55 %, the capture
+buffer about 16 %, the unit's access path, result registers and sums about 9 %, the
+watermarks about 6 %, the tracer about 6 %, the histogram front end about 2 %, gates
+without a source line about 5 %. None of these figures has a timing figure
+(``UNIT_STEP=synth`` has none). The Edge-switch unit was not synthesized on this RTL.
+
+Why the counter banks are not merged into fewer, shared update pipelines on Lab-min: this
+chapter counts every class at one event per cycle, each in its own bank ("Event path and its
+bound"), and fixes the cycle in which an access issues from the events of its own bank
+("Hazards", slots). The unit bench (``make test TB=obs``) checks both in Lab-min as in
+Edge-switch: an event on every source in every cycle for longer than TA_TIMEOUT (run
+``starve``), events on every class at once (``snapshot``), and the exact issue cycle of each
+access by the per-bank slot rules (``deferred``, ``worst_latency``). A pipeline shared by
+several classes counts fewer events per cycle than those classes offer in these runs, so no
+FIFO in front of it can be shown never to overflow there, and its accesses would issue in
+other cycles. A merge needs first a statement of each class's event rate in Lab-min, derived
+from its source, in place of one event per cycle, and the bench's Lab-min event densities and
+slot model changed to it; neither is part of this chapter. Even then the parts outside the
+counter banks (about 45 % above) stay.
 
 Known limitations
 -----------------

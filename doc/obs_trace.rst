@@ -149,12 +149,34 @@ its input register (R1), stamped with the control unit's timestamp ``ts_t`` of t
 (the cycle after its stage's event: the record *reaches the tracer*). In the next cycle (W)
 the records of that cycle take consecutive slots from the write pointer WPTR, in stage
 order (the lowest stage number first), and all of them are written into the record RAM in
-that same cycle. The record RAM is sixteen ``ita_ram_1r1w`` banks of ``CFG.TRACE_RECORDS`` /
-16 words of 117 bits (Edge-switch 32 words, Lab-min 4), slot bits 3:0 selecting the bank:
-the at most eleven consecutive slots of one cycle fall into eleven different banks, so every
-bank takes at most one record per cycle. Sixteen is the smallest power of two that is at
-least the number of taps; ``CFG.TRACE_RECORDS`` must be a power of two of at least 32
-(checked at elaboration). A record read by table access (TBL_OBS_TRC_REC) is one 128-bit
+that same cycle. The record RAM has one of two organizations, chosen at elaboration from
+``CFG.TRACE_RECORDS``; both take every record of R1 in the cycle W, and both answer a table
+read in the same cycle:
+
+* **Slot banks** (Edge-switch): sixteen ``ita_ram_1r1w`` banks of ``CFG.TRACE_RECORDS`` / 16
+  words of 117 bits (Edge-switch 32 words), slot bits 3:0 selecting the bank: the at most
+  eleven consecutive slots of one cycle fall into eleven different banks, so every bank takes
+  at most one record per cycle. Sixteen is the smallest power of two that is at least the
+  number of taps.
+* **Stage banks** (Lab-min): one ``ita_ram_1r1w`` bank per tap of ``CFG.TRACE_RECORDS`` words
+  of 113 bits (id, last, data, timestamp; Lab-min 64 words), written at the slot of that
+  tap's record, and a 4-bit register per slot that holds the stage whose bank has the slot's
+  record (the slot's STAGE field). Each tap gives at most one record per cycle, so every bank
+  takes at most one write per cycle; the slots of one cycle are distinct, so every slot
+  register takes at most one stage. A table read looks up the slot's stage in its register and
+  reads that bank at the slot (cycle 1), as the slot banks read the bank of the slot. A record
+  overwritten in wrap mode by a record of another stage stays in its old bank, no longer
+  referenced.
+
+The tracer uses stage banks when a slot bank would have fewer than 16 words
+(``CFG.TRACE_RECORDS`` below 256): the RAM map keeps arrays of fewer than 16 words in flops
+(chapter "Implementation: synthesis, timing and layout"), so the Lab-min slot banks of 4 words
+were 7,488 flip-flops with their write multiplexers, while its stage banks of 64 words are
+register-file tiles. At 256 slots and more the slot banks are tiles themselves and need
+fewer of them (Edge-switch, counted from the RAM map's area rule, not synthesized: 16 banks
+of 3 tiles of 32 x 46 against 11 banks of 8 tiles of 128 x 64), and need no per-slot stage
+register. ``CFG.TRACE_RECORDS`` must be a power of two of at least 32 (checked at
+elaboration). A record read by table access (TBL_OBS_TRC_REC) is one 128-bit
 word:
 
 ========== =========== ==================================================================
@@ -286,9 +308,11 @@ drives ``trc`` and brings the pulse to the control unit's interrupt events.
 Assertions
 ----------
 
-* Each bank takes at most one record per cycle; the record of each tap that is written goes
-  to the bank and word of its slot; the bank writes of a cycle equal the records written;
-  the record count of R1 equals its records.
+* Slot banks: each bank takes at most one record per cycle; the record of each tap that is
+  written goes to the bank and word of its slot; the bank writes of a cycle equal the
+  records written. Stage banks: the slot register of every record written holds its stage
+  in the next cycle (each bank is written by its own tap only, at the record's slot).
+  Both: the record count of R1 equals its records.
 * Conservation, counted in the simulation apart from the status counters: records taken
   from the taps = records written + records counted in LOST_FULL + records in R1; and
   WRITTEN and LOST_FULL equal those counts (while no counter can have saturated; a clear
@@ -309,17 +333,12 @@ Known limitations
 
 * The timestamp is the cycle the record reached the tracer, one cycle after the stage's event (three
   cycles after the join for a BM record decided at the join).
-* Cost: the record RAM is sixteen banks. On Lab-min a bank is 4 words of 117 bits, below the depth
-  at which the RAM map uses register-file tiles, so the 64 slots are flops (7,488 bits with their
-  write enables, each bank's 11-to-1 write multiplexer, each bank's 117-bit read register of the RAM
-  wrapper and the read multiplexer); two banks of 32 words, enough for a merge of two records per
-  cycle, would be register-file tiles. The tracer is a large part of Lab-min's observability unit
-  (figures in the chapter "Implementation" where measured). On Edge-switch each bank is 32 words of
-  117 bits (by the RAM map's rule register-file tiles, 16 x 3 tiles of 32 x 46; not synthesized). R1
-  holds eleven records of 81 bits and their slot offsets. Ways to make Lab-min smaller that were not
-  taken: fewer record slots on Lab-min (a configuration change); one read register for all banks (a
-  register array outside the RAM wrapper); a hold of traced frames with stage FIFOs in register-file
-  tiles, which on Edge-switch would need FIFOs of 4,098 entries at five stages.
+* Cost (Lab-min): the stage banks are eleven arrays of 64 x 113 bits in register-file tiles
+  and the slot stage registers 64 x 4 flip-flops with an 11-way write selection per slot; R1
+  holds eleven records of 81 bits and their slot offsets. The slot banks that Lab-min used
+  before were 10,603 flip-flops with their read registers (chapter "Implementation"). On
+  Edge-switch the slot banks are kept (32 words each, register-file tiles by the RAM map's
+  rule; not synthesized in this chapter's runs).
 * The write cycle W adds each tap's slot offset to WPTR (an add of ``log2(TRACE_RECORDS)`` bits),
   decodes the bank and selects one of eleven records per bank; R1 counts the records of lower stages
   (a prefix count of eleven valid bits) at the taps. Timing at 625 MHz is not measured (see "What

@@ -281,17 +281,21 @@ module ita_obs_cap_store
 
   assign b_raddr = {map_r[i_rd_entry], i_rd_chunk[CAP_CHUNK_W-1-:WW]};
 
+  // At least CNT_RAM_MIN_D words (register-file tiles); the words past NE are never addressed.
+  localparam int unsigned MD = ram_min_depth(NE);
+  localparam int unsigned MAW = idx_w(MD);
+
   ita_ram_1r1w #(
       .W ($bits(cap_meta_t)),
-      .D (NE),
-      .AW(EW)
+      .D (MD),
+      .AW(MAW)
   ) u_meta (
       .i_clk  (i_clk),
       .i_re   (i_rst_n && i_rd),
-      .i_raddr(i_rd_entry),
+      .i_raddr(MAW'(i_rd_entry)),
       .o_rdata(m_rdata),
       .i_we   (i_rst_n && i_commit),
-      .i_waddr(i_entry),
+      .i_waddr(MAW'(i_entry)),
       .i_wdata(i_meta)
   );
 

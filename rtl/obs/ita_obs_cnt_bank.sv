@@ -65,6 +65,10 @@ module ita_obs_cnt_bank
   localparam int unsigned DEF_BYTE_W = HAS_BYTES ? EVT_BYTE_W : 0;
   localparam int unsigned DEF_W = DEF_PKT_W + DEF_BYTE_W;
   localparam int unsigned RAM_W = HAS_BYTES ? $bits(obs_cnt_t) : CNT_W;
+  // Counter and snapshot RAM words (at least CNT_RAM_MIN_D; the words past DEPTH are never
+  // addressed) and their address width.
+  localparam int unsigned RAM_D = ram_min_depth(DEPTH);
+  localparam int unsigned RAM_AW = idx_w(RAM_D);
   // Drain selection in two levels (groups of 8 entries) to keep its depth short.
   localparam int unsigned GRP_W = 8;
   localparam int unsigned NGRP = (DEPTH + GRP_W - 1) / GRP_W;
@@ -435,14 +439,14 @@ module ita_obs_cnt_bank
 
   ita_ram_1r1w #(
       .W(RAM_W),
-      .D(DEPTH)
+      .D(RAM_D)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (ram_re),
-      .i_raddr(s0.idx),
+      .i_raddr(RAM_AW'(s0.idx)),
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
-      .i_waddr(ram_waddr),
+      .i_waddr(RAM_AW'(ram_waddr)),
       .i_wdata(ram_wdata[RAM_W-1:0])
   );
 
@@ -460,14 +464,14 @@ module ita_obs_cnt_bank
   // read is never one written in the cycle of the read: no forwarding.
   ita_ram_1r1w #(
       .W(RAM_W),
-      .D(DEPTH)
+      .D(RAM_D)
   ) u_snp_ram (
       .i_clk  (i_clk),
       .i_re   (snp_re),
-      .i_raddr(s3_r.idx),
+      .i_raddr(RAM_AW'(s3_r.idx)),
       .o_rdata(snp_rdata),
       .i_we   (snp_we),
-      .i_waddr(snp_waddr),
+      .i_waddr(RAM_AW'(snp_waddr)),
       .i_wdata(snp_wdata[RAM_W-1:0])
   );
 

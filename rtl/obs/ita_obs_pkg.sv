@@ -138,6 +138,17 @@ package ita_obs_pkg;
     return (b != BANK_HIST) && (b != BANK_EM);
   endfunction
 
+  // Words of a wide RAM of the unit (the counter and snapshot RAMs of a bank, the capture
+  // metadata): its entries, or CNT_RAM_MIN_D for fewer entries (port and maintenance banks,
+  // the Lab-min capture buffer). Register-file tiles hold 32 words; an array of a few words
+  // of 64 or 128 bits would be flops with a write decoder and a read multiplexer per bit,
+  // which take more cells than the tiles. The words past the entries are never addressed.
+  localparam int unsigned CNT_RAM_MIN_D = 32;
+
+  function automatic int unsigned ram_min_depth(int unsigned depth);
+    return (depth < CNT_RAM_MIN_D) ? CNT_RAM_MIN_D : depth;
+  endfunction
+
   // Entries swept at init: the deepest bank.
   function automatic int unsigned sweep_depth(cfg_t c);
     return total_queues(c) * HIST_BINS;

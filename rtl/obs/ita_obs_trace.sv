@@ -3,9 +3,10 @@
 // Function: takes the eleven stage taps (trc_bus_t, at most one record per tap per cycle),
 // stamps each record with i_ts and registers every record of the cycle (R1). In the next
 // cycle (W) the records of that cycle take consecutive slots of the record RAM from WPTR, in
-// stage order, and are written there all in the same cycle: the RAM is NB = 16 ita_ram_1r1w
-// banks (slot bits 3:0 select the bank), and the slots of one cycle are at most eleven
-// consecutive slots, so each bank takes at most one record per cycle. No record waits, so
+// stage order, and are written there all in the same cycle, into NB = 16 ita_ram_1r1w slot
+// banks (slot bits 3:0 select the bank; the at most eleven consecutive slots of one cycle
+// fall into different banks) or, where such banks would be too shallow for RAM tiles, into
+// one bank of every slot per tap (a slot register notes the tap). No record waits, so
 // none can be lost for lack of room (LOST_BUSY is always 0). Stop mode: records that find
 // every slot written are counted in LOST_FULL; wrap mode overwrites the oldest. IRQ_OBS_TRACE
 // pulses once per record with its last flag. Table access: TBL_OBS_TRC_CTRL (control,
@@ -42,6 +43,10 @@ module ita_obs_trace
   localparam int unsigned BW = $clog2(NS);
   localparam int unsigned NB = 1 << BW;
   localparam int unsigned BD = D / NB;  // words per bank
+  // Slot banks of fewer words than this are flops in the RAM map (below its register-file
+  // depth); the record RAM is then one bank of D words per tap instead (stage banks).
+  localparam int unsigned SLOT_BANK_MIN_D = 16;
+  localparam bit BY_STAGE = (BD < SLOT_BANK_MIN_D);
   localparam int unsigned SW = $bits(trc_stage_e);
   localparam int unsigned CW = 32;  // status counters
   localparam int unsigned LBW = $clog2(NS + 1);  // records of one cycle, 0 to NS
@@ -251,59 +256,131 @@ module ita_obs_trace
   assign o_irq_trace = irq_r;
 
   // -----------------------------------------------------------------------------------------
-  // Record RAM: NB banks, slot bits BW-1:0 the bank. The records of one cycle take the
-  // consecutive slots from WPTR, so bank b takes the slot among WPTR .. WPTR + NB - 1 whose
-  // low bits are b: its word is WPTR's, or the next one for the banks below WPTR's. The read
-  // ports serve table access only.
+  // Record RAM, in one of two organizations chosen by the configuration (BY_STAGE); both
+  // write every record of R1 in the cycle W and read one slot for table access, with the
+  // same latency. The read ports serve table access only.
+  // Slot banks (BY_STAGE 0): NB banks, slot bits BW-1:0 the bank. The records of one cycle
+  // take the consecutive slots from WPTR, so bank b takes the slot among WPTR .. WPTR + NB - 1
+  // whose low bits are b: its word is WPTR's, or the next one for the banks below WPTR's.
+  // Stage banks (BY_STAGE 1): one bank of D words per tap, written at the slot of that tap's
+  // record (one record per tap per cycle, so one write per bank), and a register per slot
+  // with the stage whose bank holds the slot's record; a read selects that bank.
   // -----------------------------------------------------------------------------------------
-  logic                     ram_re;
-  logic [   AW-1:0]         ram_raddr;
-  logic [   RW-1:0]         ram_rdata;
-  logic [   NB-1:0][NS-1:0] bank_sel;  // tap s writes bank b
-  logic [   NB-1:0]         bank_we;
-  logic [AW-BW-1:0]         bank_waddr                          [NB];
-  logic [   RW-1:0]         bank_wdata                          [NB];
-  logic [   RW-1:0]         bank_rdata                          [NB];
-  logic [   BW-1:0]         rd_bank_r;  // bank of the slot read
+  logic          ram_re;
+  logic [AW-1:0] ram_raddr;
+  logic [RW-1:0] ram_rdata;
 
-  always_comb begin : p_bank_wr
-    for (int unsigned b = 0; b < NB; b++) begin
-      logic [SW-1:0] stage;
-      logic [FW-1:0] rec;
-      stage = '0;
-      rec   = '0;
-      for (int unsigned s = 0; s < NS; s++) begin
-        bank_sel[b][s] = we[s] && (slot[s][BW-1:0] == BW'(b));
-        stage |= bank_sel[b][s] ? SW'(s) : '0;
-        rec |= bank_sel[b][s] ? r1_rec_r[s] : '0;
+  if (!BY_STAGE) begin : g_slot_banks
+    logic [   NB-1:0][NS-1:0] bank_sel;  // tap s writes bank b
+    logic [   NB-1:0]         bank_we;
+    logic [AW-BW-1:0]         bank_waddr                          [NB];
+    logic [   RW-1:0]         bank_wdata                          [NB];
+    logic [   RW-1:0]         bank_rdata                          [NB];
+    logic [   BW-1:0]         rd_bank_r;  // bank of the slot read
+
+    always_comb begin : p_bank_wr
+      for (int unsigned b = 0; b < NB; b++) begin
+        logic [SW-1:0] stage;
+        logic [FW-1:0] rec;
+        stage = '0;
+        rec   = '0;
+        for (int unsigned s = 0; s < NS; s++) begin
+          bank_sel[b][s] = we[s] && (slot[s][BW-1:0] == BW'(b));
+          stage |= bank_sel[b][s] ? SW'(s) : '0;
+          rec |= bank_sel[b][s] ? r1_rec_r[s] : '0;
+        end
+        // Power-up: no write before the reset has set the registers.
+        bank_we[b]    = i_rst_n && (bank_sel[b] != '0);
+        bank_waddr[b] = wptr_b[AW-1:BW] + (AW - BW)'(BW'(b) < wptr_b[BW-1:0]);
+        bank_wdata[b] = {stage, rec, r1_ts_r};
       end
-      // Power-up: no write before the reset has set the registers.
-      bank_we[b]    = i_rst_n && (bank_sel[b] != '0);
-      bank_waddr[b] = wptr_b[AW-1:BW] + (AW - BW)'(BW'(b) < wptr_b[BW-1:0]);
-      bank_wdata[b] = {stage, rec, r1_ts_r};
+    end
+
+    for (genvar b = 0; b < NB; b++) begin : g_bank
+      ita_ram_1r1w #(
+          .W(RW),
+          .D(BD)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_re   (ram_re && (ram_raddr[BW-1:0] == BW'(b))),
+          .i_raddr(ram_raddr[AW-1:BW]),
+          .o_rdata(bank_rdata[b]),
+          .i_we   (bank_we[b]),
+          .i_waddr(bank_waddr[b]),
+          .i_wdata(bank_wdata[b])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ram_re) rd_bank_r <= ram_raddr[BW-1:0];
+    end
+
+    assign ram_rdata = bank_rdata[rd_bank_r];
+
+    // The slots of one cycle are consecutive and fewer than the banks: each bank takes at
+    // most one record, and every record written goes to exactly one bank.
+    for (genvar b = 0; b < NB; b++) begin : g_bank_chk
+      a_bank_one :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_sel[b]))
+      else $error("ita_obs_trace: two records for bank %0d in one cycle", b);
+    end
+
+    for (genvar t = 0; t < NS; t++) begin : g_slot_chk
+      a_slot_bank :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) we[t] |->
+          bank_sel[slot[t][BW-1:0]][t] && (bank_waddr[slot[t][BW-1:0]] == slot[t][AW-1:BW]))
+      else $error("ita_obs_trace: record of stage %0d not written at its slot", t);
+    end
+
+    a_bank_writes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(bank_we)) == 32'(n_we))
+    else $error("ita_obs_trace: a record write lost between the banks");
+  end else begin : g_stage_banks
+    logic [SW-1:0] slot_stage_r[D];  // the stage whose bank holds the slot's record
+    logic [FW+TS_W-1:0] bank_rdata[NS];
+    logic [SW-1:0] rd_stage_r;  // stage of the slot read
+
+    // The slots of one cycle are distinct, so each slot register takes at most one stage.
+    // The registers are read only for a slot written since the last clear (VALID).
+    always_ff @(posedge i_clk) begin
+      for (int unsigned s = 0; s < NS; s++) begin
+        if (we[s]) slot_stage_r[slot[s]] <= SW'(s);
+      end
+    end
+
+    for (genvar t = 0; t < NS; t++) begin : g_bank
+      ita_ram_1r1w #(
+          .W(FW + TS_W),
+          .D(D)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_re   (ram_re && (slot_stage_r[ram_raddr] == SW'(t))),
+          .i_raddr(ram_raddr),
+          .o_rdata(bank_rdata[t]),
+          // Power-up: no write before the reset has set the registers.
+          .i_we   (i_rst_n && we[t]),
+          .i_waddr(slot[t]),
+          .i_wdata({r1_rec_r[t], r1_ts_r})
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (ram_re) rd_stage_r <= slot_stage_r[ram_raddr];
+    end
+
+    // A slot's register holds a stage number below NS once the slot is written.
+    assign ram_rdata = {rd_stage_r, bank_rdata[(32'(rd_stage_r)<NS)?rd_stage_r : '0]};
+
+    for (genvar t = 0; t < NS; t++) begin : g_slot_chk
+      a_slot_stage :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) we[t] && !$isunknown(
+          slot[t]
+      ) |=> (slot_stage_r[$past(
+          slot[t]
+      )] == SW'(t)))
+      else $error("ita_obs_trace: record of stage %0d not noted at its slot", t);
     end
   end
-
-  for (genvar b = 0; b < NB; b++) begin : g_bank
-    ita_ram_1r1w #(
-        .W(RW),
-        .D(BD)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_re   (ram_re && (ram_raddr[BW-1:0] == BW'(b))),
-        .i_raddr(ram_raddr[AW-1:BW]),
-        .o_rdata(bank_rdata[b]),
-        .i_we   (bank_we[b]),
-        .i_waddr(bank_waddr[b]),
-        .i_wdata(bank_wdata[b])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ram_re) rd_bank_r <= ram_raddr[BW-1:0];
-  end
-
-  assign ram_rdata = bank_rdata[rd_bank_r];
 
   // -----------------------------------------------------------------------------------------
   // Table access. Cycle 0: decode, register. Cycle 1: RAM read, control write, clear, status
@@ -465,24 +542,6 @@ module ita_obs_trace
   // -----------------------------------------------------------------------------------------
   // Assertions
   // -----------------------------------------------------------------------------------------
-  // The slots of one cycle are consecutive and fewer than the banks: each bank takes at most
-  // one record, and every record written goes to exactly one bank.
-  for (genvar b = 0; b < NB; b++) begin : g_bank_chk
-    a_bank_one :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_sel[b]))
-    else $error("ita_obs_trace: two records for bank %0d in one cycle", b);
-  end
-
-  for (genvar t = 0; t < NS; t++) begin : g_slot_chk
-    a_slot_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) we[t] |->
-        bank_sel[slot[t][BW-1:0]][t] && (bank_waddr[slot[t][BW-1:0]] == slot[t][AW-1:BW]))
-    else $error("ita_obs_trace: record of stage %0d not written at its slot", t);
-  end
-
-  a_bank_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(bank_we)) == 32'(n_we))
-  else $error("ita_obs_trace: a record write lost between the banks");
   a_r1_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(r1_n_r) == 32'($countones(r1_vld_r)))
   else $error("ita_obs_trace: record count of the cycle differs from its records");
