@@ -789,7 +789,11 @@ flow cells): the twelve counter banks with their snapshot-copy flags about 55 %,
 buffer about 16 %, the unit's access path, result registers and sums about 9 %, the
 watermarks about 6 %, the tracer about 6 %, the histogram front end about 2 %, gates
 without a source line about 5 %. None of these figures has a timing figure
-(``UNIT_STEP=synth`` has none). The Edge-switch unit was not synthesized on this RTL.
+(``UNIT_STEP=synth`` has none). Edge-switch, ``make synth-unit UNIT=obs UNIT_STEP=synth``
+on this RTL: 217,985 cells, 28,191 flip-flops, 155 macros, 55,368.6 um2 (its tracer keeps the
+slot banks; its counter RAMs of the port and maintenance banks are now 32 words); the RTL
+before these changes was not synthesized in the Edge-switch configuration, so there is no
+figure to compare.
 
 Why the counter banks are not merged into fewer, shared update pipelines on Lab-min: this
 chapter counts every class at one event per cycle, each in its own bank ("Event path and its
@@ -934,3 +938,21 @@ join, 32 spare slots in both configurations; Verilator 5.052, assertions on):
   at a check after the parse result) was run on a development bench outside the project; that
   bench was not run on this form.
 * Not run: timing of the capture logic at 625 MHz, coverage, formal proofs.
+
+Stage banks of the tracer and RAMs of at least 32 words ("Size per configuration"), what was
+run on this RTL (Verilator 5.052, random initial state, assertions on):
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible's format check) and ``make elab`` (both
+  configurations): clean.
+* The unit bench (``make test TB=obs``, both configurations): 38 of 38 runs pass, unchanged
+  bench.
+* Top level (``make test TB=top``, single runs through their result files), Lab-min:
+  ``counters``, ``obs_exact``, ``trace``, ``trace_copies``, ``capture`` (222 entries
+  compared), ``cap_join`` (48 entries checked, NOREC_SLOT 0), ``interrupts``, ``driver``,
+  ``reset_traffic`` and ``random_unicast``: all pass. Edge-switch: ``counters``,
+  ``obs_exact``, ``trace``, ``trace_copies``, ``interrupts`` and ``driver`` pass; ``capture``, ``cap_join``, ``reset_traffic`` and ``random_unicast``
+  were not completed on this RTL in the Edge-switch configuration (a loaded machine; the
+  first two were still running when this chapter was written), so they count as not run.
+* Synthesis: ``make synth-unit UNIT=obs UNIT_STEP=synth ITA_CFG=lab`` and the same target in
+  the Edge-switch configuration (figures above). Not run: timing, layout, coverage, formal
+  proofs.

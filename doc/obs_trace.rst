@@ -394,3 +394,22 @@ change:
   copy's earlier EDIT record.
 * Not run: timing at 625 MHz of the write cycle (an add of the slot offset, the bank decode and an
   11-to-1 selection per bank), formal proofs, coverage.
+
+Stage banks (Lab-min), what was run on this RTL (Verilator 5.052, random initial state,
+assertions on):
+
+* ``make lint`` and ``make elab`` (both configurations): clean.
+* The OBS unit bench (``make test TB=obs``, both configurations, unchanged): 38 of 38 runs
+  pass, among them ``trace`` and ``trace2`` (eleven records in every cycle for 6 to 9 cycles,
+  LOST_BUSY 0, every slot the record of its place in the slot order; in Lab-min these now go
+  through the stage banks, in Edge-switch through the slot banks as before).
+* Top level, Lab-min: ``trace`` (six batches of 45 to 63 records, each with WRITTEN equal to
+  the prediction and LOST_FULL and LOST_BUSY 0; stop mode overfilled with 101 records: WRITTEN
+  64, LOST_FULL 37; wrap mode: nothing lost) and ``trace_copies`` (232 records compared,
+  LOST_BUSY 0 throughout, the paused-port check) pass. Edge-switch (slot banks, restructured
+  into a generate branch without a change of logic): ``trace`` (six batches of 114 to 120
+  records, stop mode with 796 records: WRITTEN 512, LOST_FULL 284; wrap mode with 772: nothing
+  lost) and ``trace_copies`` pass.
+* ``make synth-unit UNIT=obs UNIT_STEP=synth ITA_CFG=lab``: chapter "Observability unit",
+  "Size per configuration". Not run: timing of the stage banks' write and read paths at
+  625 MHz, formal proofs, coverage.
