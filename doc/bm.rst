@@ -155,8 +155,37 @@ enqueue per cycle, for the unicast frames of the join and for the copies of the 
   is the sum of all queues' reserves, kept in a register and updated on each write of
   ``TBL_BM_QADM``: the shared pool is the buffer less every reserve, used or not, so the
   shared pool never takes a reserved cell. A queue below its reserve is admitted whatever the
-  shared pool holds. After reset every queue has ``ALPHA`` = 0 (off), ``RESERVE`` = 0 and every
-  port no limit: every frame is admitted while descriptors last.
+  shared pool holds.
+* **Reset state.** After reset every queue has ``ALPHA`` = 7 (alpha = 1) and ``RESERVE`` = 1
+  cell, so ``RESERVE_SUM`` is the number of queues (Edge-switch 72 cells, Lab-min 20), and
+  every port has no limit (``PLIM_EN`` = 0). Why these values:
+
+  - *Thresholds on.* With the thresholds off a single congested queue (a paused or slow port,
+    an incast) holds cells until the buffer is exhausted, and then every frame being written,
+    to any port, is dropped mid-frame (``DROP_BUF_EXHAUSTED``). A shared-buffer switch should
+    not let one congested port do that out of reset, so the dynamic threshold is on.
+  - *Alpha 1.* A queue is admitted while it holds fewer cells than the shared free cells
+    ``S``. One congested queue settles at about half of the shared pool and leaves the other
+    half free for every other queue; *k* congested queues settle at about ``1/(k+1)`` of it
+    each, and always leave ``1/(k+1)`` free. A smaller alpha (1/2: a third for one queue)
+    isolates more but absorbs smaller bursts into a congested queue; a larger one (2: two
+    thirds) leaves less for the frames still being written, which hold cells before their
+    admission (write first, admit at the end) and, with the buffer nearly full, are the ones
+    exhaustion would take. Alpha 1 is a power of two (no shift) and needs no knowledge of
+    the traffic.
+  - *Reserve of one cell.* A frame of at most 64 bytes (a minimum-size frame) to an empty
+    queue is admitted whatever the shared pool holds, so control traffic to an idle queue is
+    not lost to other queues' congestion. Larger reserves cost shared buffer on every queue:
+    Lab-min's 256 cells would lose most of their pool to a reserve of one largest frame (32
+    cells) per queue; one cell per queue keeps ``RESERVE_SUM`` at 0.4 % of the Edge-switch's
+    buffer and 7.8 % of Lab-min's.
+  - *No port limit.* A port limit bounds a port whose several queues are congested (with
+    alpha 1, *k* queues of one port together hold up to ``k/(k+1)`` of the shared pool); its
+    value depends on the port's role, so it is left to software (the incast run sets one).
+
+  Software that wants every frame admitted while cells last (the earlier reset state) writes
+  ``ALPHA`` = 0 and ``RESERVE`` = 0 to every queue; the ``buffer_exhaust`` run does this to
+  reach exhaustion in the middle of a frame.
 * **Outcomes.** A unicast frame dropped here goes to the walk queue and is counted on
   ``o_evt_drop_core`` and ``o_evt_qdrop`` (its queue). A dropped copy only answers the
   replicator (``o_mc_res``: ``drop``, reason, queue): the replicator counts it
@@ -623,7 +652,8 @@ answers ``err`` = 1. A new request replaces a pending one.
      - read, write
      - ``bm_ta_qadm_t``: bits 3:0 ``ALPHA`` (0 off; 1 to 10: alpha = 2^(ALPHA - 7), i.e.
        1/64, 1/32, 1/16, 1/8, 1/4, 1/2, 1, 2, 4, 8; 11 to 15 closed: reserve only), bits
-       18:4 ``RESERVE`` (cells). Reset 0. Served at once; a write updates ``RESERVE_SUM`` in
+       18:4 ``RESERVE`` (cells). Reset ``ALPHA`` = 7, ``RESERVE`` = 1 (`Enqueue stage and
+       admission`_, "Reset state"). Served at once; a write updates ``RESERVE_SUM`` in
        the next cycle and is used by decisions from the second cycle after it
    * - ``TBL_BM_PADM`` (0x54)
      - port, 0 to ``CFG.NPORTS`` (the CPU port last)
@@ -703,7 +733,10 @@ Known limitations
 * The number of live multicast frames is bounded only by the buffer: a port that holds many
   copies (paused, or slow, such as the CPU port) keeps their frames' cells until admission
   (per-queue thresholds, `Enqueue stage and admission`_) or exhaustion drops what follows.
-  With the thresholds off (their reset state) such a port can take the whole buffer.
+  With the thresholds at their reset state (alpha 1) one such queue holds at most about half
+  of the shared pool; several congested queues of one port together hold more (``k/(k+1)``
+  of it), which only a port limit bounds. With the thresholds off such a port can take the
+  whole buffer.
 * The Lab-min packet buffer is eight RAMs of 128 bits x 128 (four per bank, one cell per
   address). The RAM map of :doc:`integration` ("RAMs") builds each of them from one
   256 x 256 one-port macro, a quarter of whose bits are used: eight macros for the 16 KiB

@@ -305,6 +305,27 @@ reads and clears the entry atomically (refused on a snapshot read). TBL_OBS_WM t
 "set the highest occupancy to the occupancy now". Table ids 0x99 to 0x9B are the capture
 buffer's, 0x9C and 0x9D the packet tracer's; 0x9E and 0x9F are reserved for the same unit.
 
+The buffer manager's admission tables (chapter "Buffer manager", "Tables"; layouts there) hold
+configuration with these reset values, taken again with every reset of the core domain:
+
+==================== ==== ============================= ====================================
+Table                Id   Index                         Reset value
+==================== ==== ============================= ====================================
+TBL_BM_QADM          0x53 global queue id               ``ALPHA`` = 7 (alpha 1: a queue is
+                                                        admitted while it holds fewer cells
+                                                        than the shared free buffer),
+                                                        ``RESERVE`` = 1 cell, on every queue
+TBL_BM_PADM          0x54 port, the CPU port last       ``PLIM`` = 0, ``PLIM_EN`` = 0 (no
+                                                        port limit)
+TBL_BM_ADM           0x55 0                             read only; ``RESERVE_SUM`` reads the
+                                                        number of queues after reset
+                                                        (Edge-switch 72, Lab-min 20)
+==================== ==== ============================= ====================================
+
+The dynamic per-queue thresholds are therefore on out of reset: one congested queue cannot
+take the whole buffer. Software that wants every frame admitted while cells last writes
+``ALPHA`` = 0 and ``RESERVE`` = 0 to every queue.
+
 Interrupts
 ----------
 

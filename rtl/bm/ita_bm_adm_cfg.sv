@@ -2,7 +2,8 @@
 // TBL_BM_PADM (read and write) and TBL_BM_ADM (read only); layouts in ita_bm_pkg.
 //
 // Function: per global queue an alpha code and a reserve, per port a cell limit and its
-// enable, in flops (reset: alpha off, no reserve, no limit). The sum of all reserves is kept
+// enable, in flops (reset: alpha 1 and a reserve of one cell on every queue, no port limit;
+// the buffer manager chapter, "Enqueue stage and admission"). The sum of all reserves is kept
 // in a register: a write of a queue's reserve adds the difference to the old one in the cycle
 // after the write (one subtract in the write's cycle, one add in the next). TBL_BM_ADM shows
 // the admission and reference state given as inputs.
@@ -37,6 +38,12 @@ module ita_bm_adm_cfg
   localparam int unsigned NPA = all_ports(CFG);
   localparam int unsigned QIW = $clog2(TQ);
   localparam int unsigned PIW = $clog2(NPA);
+  // Reset state of every queue: ALPHA code 7 (alpha = 2^(7 - 7) = 1: a queue is admitted
+  // while it holds fewer cells than the shared free buffer) and a reserve of one cell (a
+  // minimum-size frame to an empty queue is always admitted); the reserve sum to match.
+  localparam logic [3:0] ALPHA_RST = 4'd7;
+  localparam cell_cnt_t RESERVE_RST = cell_cnt_t'(1);
+  localparam logic [BM_RSUM_W-1:0] RSUM_RST = BM_RSUM_W'(TQ * 32'(RESERVE_RST));
 
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_bm_adm_cfg: configuration not supported");
@@ -108,11 +115,11 @@ module ita_bm_adm_cfg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alpha_r   <= '0;
-      resv_r    <= '0;
+      alpha_r   <= {TQ{ALPHA_RST}};
+      resv_r    <= {TQ{RESERVE_RST}};
       plim_r    <= '0;
       plim_en_r <= '0;
-      rsum_r    <= '0;
+      rsum_r    <= RSUM_RST;
       dlt_vld_r <= 1'b0;
     end else begin
       dlt_vld_r <= wr_q;
