@@ -330,13 +330,18 @@ class ita_reg_layer;
   endtask
 
   // Buffer admission per queue (TBL_BM_QADM, index global queue id): ALPHA 3:0, RESERVE 18:4;
-  // per port (TBL_BM_PADM, index port): PLIM 14:0, PLIM_EN 15 (buffer manager chapter).
+  // per port (TBL_BM_PADM, index port): PLIM 14:0, PLIM_EN 15 (buffer manager chapter). The
+  // model's tables take the same values.
   task set_bm_qadm(int unsigned qid, int unsigned alpha, int unsigned reserve);
     bit [127:0] d;
     d = '0;
     d[3:0] = 4'(alpha);
     d[18:4] = 15'(reserve);
-    ta_write(ita_pkg::table_id_e'(8'h53), qid, d);
+    ta_write(ita_pkg::TBL_BM_QADM, qid, d);
+    if (mtbl != null) begin
+      mtbl.adm_alpha[qid]   = alpha;
+      mtbl.adm_reserve[qid] = reserve;
+    end
   endtask
 
   task set_bm_padm(int unsigned port, bit en, int unsigned plim);
@@ -344,7 +349,55 @@ class ita_reg_layer;
     d = '0;
     d[14:0] = 15'(plim);
     d[15] = en;
-    ta_write(ita_pkg::table_id_e'(8'h54), port, d);
+    ta_write(ita_pkg::TBL_BM_PADM, port, d);
+    if (mtbl != null) begin
+      mtbl.plim[port]    = plim;
+      mtbl.plim_en[port] = en;
+    end
+  endtask
+
+  // Admission thresholds off on every queue (ALPHA 0, RESERVE 0): every frame is admitted
+  // while descriptors and cells last.
+  task adm_off();
+    for (int unsigned q = 0; q < cfg.total_queues(); q++) set_bm_qadm(q, 0, 0);
+  endtask
+
+  // Every queue's admission back to the reset state (the buffer manager chapter).
+  task adm_reset();
+    for (int unsigned q = 0; q < cfg.total_queues(); q++)
+      set_bm_qadm(q, ita_mdl_tables::ADM_ALPHA_RESET, ita_mdl_tables::ADM_RESERVE_RESET);
+  endtask
+
+  // Reads the admission configuration back (TBL_BM_QADM of every queue, TBL_BM_PADM of every
+  // port, the reserve sum in TBL_BM_ADM bits 31:16) and compares it with the model's tables;
+  // returns the number of mismatches (each reported; the caller counts them).
+  task check_adm(output int unsigned bad);
+    bit [127:0] d;
+    longint unsigned rsum;
+    bad  = 0;
+    rsum = 0;
+    for (int unsigned q = 0; q < cfg.total_queues(); q++) begin
+      ta_read(ita_pkg::TBL_BM_QADM, q, d);
+      rsum += mtbl.adm_reserve[q];
+      if (int'(d[3:0]) != mtbl.adm_alpha[q] || int'(d[18:4]) != mtbl.adm_reserve[q]) begin
+        bad++;
+        $error("reg_layer: TBL_BM_QADM %0d reads ALPHA %0d RESERVE %0d, model %0d %0d", q, d[3:0],
+               d[18:4], mtbl.adm_alpha[q], mtbl.adm_reserve[q]);
+      end
+    end
+    for (int unsigned p = 0; p <= cfg.nports; p++) begin
+      ta_read(ita_pkg::TBL_BM_PADM, p, d);
+      if (int'(d[14:0]) != mtbl.plim[p] || d[15] != mtbl.plim_en[p]) begin
+        bad++;
+        $error("reg_layer: TBL_BM_PADM %0d reads PLIM %0d PLIM_EN %0d, model %0d %0d", p, d[14:0],
+               d[15], mtbl.plim[p], mtbl.plim_en[p]);
+      end
+    end
+    ta_read(ita_pkg::TBL_BM_ADM, 0, d);
+    if (longint'(d[31:16]) != ((rsum > 65535) ? 65535 : rsum)) begin
+      bad++;
+      $error("reg_layer: TBL_BM_ADM reserve sum %0d, model %0d", d[31:16], rsum);
+    end
   endtask
 
   task set_rsv_vlan(int unsigned vid, ita_mdl_tables::vlan_t v);

@@ -117,6 +117,18 @@ class ita_mdl_tables;
   bit                        rx_en[int unsigned];
   bit                        tx_en[int unsigned];
   int unsigned               max_len[int unsigned];
+  // Admission configuration of the buffer manager (its chapter, "Enqueue stage and
+  // admission"): per global queue the alpha code and the reserve in cells (TBL_BM_QADM), per
+  // port the cell limit and its enable (TBL_BM_PADM). The model does not time admission
+  // drops; it holds the configuration for the read-back checks and the tests that reason
+  // about it. The chapter's reset state: ALPHA code 7 (alpha 1), a reserve of one cell, no
+  // port limit.
+  localparam int unsigned ADM_ALPHA_RESET = 7;
+  localparam int unsigned ADM_RESERVE_RESET = 1;
+  int unsigned adm_alpha[int unsigned];
+  int unsigned adm_reserve[int unsigned];
+  int unsigned plim[int unsigned];
+  bit          plim_en[int unsigned];
   // MAC writes under traffic, per key in execution order, and each key's entry before them
   // A write executes in cycle cycle; a write of the learn engine or the aging sweeper, whose
   // cycle the model cannot know, somewhere from cycle to cycle_hi (uncertain).
@@ -145,7 +157,7 @@ class ita_mdl_tables;
   endfunction
 
   // Contents after the hardware init sweep (every table cleared) and the register reset
-  // (ports enabled, largest frame of the configuration, router MAC 0).
+  // (ports enabled, largest frame of the configuration, router MAC 0, admission as above).
   function void reset();
     mac.delete();
     mac_log.delete();
@@ -171,7 +183,13 @@ class ita_mdl_tables;
     trap_no_route = 1'b0;
     trap_ttl = 1'b0;
     trap_ipx = 1'b0;
+    for (int unsigned q = 0; q < cfg.total_queues(); q++) begin
+      adm_alpha[q]   = ADM_ALPHA_RESET;
+      adm_reserve[q] = ADM_RESERVE_RESET;
+    end
     for (int unsigned p = 0; p <= cfg.nports; p++) begin
+      plim[p] = 0;
+      plim_en[p] = 1'b0;
       rx_en[p] = 1'b1;
       tx_en[p] = 1'b1;
       max_len[p] = cfg.max_frame;

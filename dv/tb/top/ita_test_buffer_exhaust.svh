@@ -2,7 +2,9 @@
 // requirements). Every MAC port's egress is paused (pause held high), so the scheduler starts
 // no frame and the buffer only fills; then every port sends frames of the configuration's
 // largest size (Ethernet / IPv4 / UDP) to random other ports, together about 1.5 times the
-// buffer's cells plus eight frames. Once the buffer is full, a frame finds no free cell in the
+// buffer's cells plus eight frames. The admission thresholds are turned off first (ALPHA 0,
+// RESERVE 0 on every queue, read back against the model): with the reset default (alpha 1)
+// admission would drop each queue's excess at its threshold, before the buffer is full. Once the buffer is full, a frame finds no free cell in the
 // middle and must be aborted with DROP_BUF_EXHAUSTED, its cells returned. When the drivers are
 // done the pauses are released and every admitted frame must leave intact and in order.
 // Checks: scoreboard (frames lost only to drops the model cannot time, reconciled with the
@@ -36,6 +38,12 @@ class ita_test_buffer_exhaust extends ita_test_base;
     bs.hosts_per_port = 1;
     bs.randomize_tc = 1'b0;
     bs.apply(env);
+    begin
+      int unsigned bad;
+      env.regs.adm_off();
+      env.regs.check_adm(bad);
+      if (bad != 0) fail($sformatf("admission configuration: %0d entries differ", bad));
+    end
     for (int unsigned p = 0; p < env.cfg.nports; p++) begin
       env.mon[p].ready_pct  = 100;
       env.mon[p].pause_en   = 1'b0;

@@ -122,9 +122,11 @@ class ita_test_counters extends ita_test_base;
     env.drain(40000, 64'd6_000_000, ok);
     if (!ok) fail("phase 4: congestion traffic did not drain");
     env.mon[0].ready_pct = 100;
+    // Back to the reset state (the buffer manager chapter)
     if (edge_cfg)
       for (int unsigned q = 0; q < env.cfg.nqueues; q++)
-        env.regs.set_bm_qadm(env.cfg.qid(0, q), 0, 0);
+        env.regs.set_bm_qadm(env.cfg.qid(0, q), ita_mdl_tables::ADM_ALPHA_RESET,
+                             ita_mdl_tables::ADM_RESERVE_RESET);
   endtask
 
   // Compares a counter reading with the model's, every entry exactly.

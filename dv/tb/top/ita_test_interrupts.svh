@@ -15,8 +15,9 @@
 //    directed inject to the CPU port and an inject with an invalid header; a table access to a
 //    table id no unit owns with TA_TIMEOUT = 64 (SLVERR, TA_STATUS timeout, read data 0, the
 //    timeout event); +frames=N random frames of ita_seq_unicast with CPU injects; buffer
-//    exhaustion (every egress port paused while sixteen largest frames more than the buffer
-//    holds arrive from the MAC ports other than the mirror port). After each phase the status
+//    exhaustion (admission thresholds off, every egress port paused while sixteen largest
+//    frames more than the buffer holds arrive from the MAC ports other than the mirror port;
+//    the thresholds back at their reset state afterwards). After each phase the status
 //    must hold exactly the events its frames cause by the units' chapters
 //    (ita_mdl_irq::frame_events, for frames whose fate the scoreboard confirmed), plus buffer
 //    exhaustion in the exhaustion phase, and the bits of drops the model cannot time when the
@@ -350,6 +351,9 @@ class ita_test_interrupts extends ita_test_base;
     int unsigned pos;
     longint unsigned t0;
     begin_phase(1'b1);
+    // With the thresholds at their reset state each queue's excess would be dropped by
+    // admission before the buffer is full.
+    env.regs.adm_off();
     for (int unsigned p = 0; p < env.cfg.nports; p++) begin
       env.mon[p].pause_en   = 1'b0;
       env.mon[p].pause_hold = 1'b1;
@@ -394,6 +398,7 @@ class ita_test_interrupts extends ita_test_base;
     for (int unsigned p = 0; p < env.cfg.nports; p++) env.mon[p].pause_hold = 1'b0;
     // More cells were offered than the buffer holds while no frame could leave.
     end_phase("buffer exhaustion", 32'h1 << ita_mdl_irq::EV_BM_EXHAUSTED);
+    env.regs.adm_reset();
   endtask
 
   virtual task body();
