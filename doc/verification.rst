@@ -405,19 +405,21 @@ Per (egress port, queue, ingress port, replicated or not) an ordered list of pre
 frames from one ingress port to one egress queue leave in arrival order and the replicator's
 copies reach each port in frame order, while the order between a unicast and a replicated
 flow is not kept (the architecture chapter, "Ordering, flow control, errors"), so the two are
-listed apart. A received frame is found by its tag; the pending copy of that frame for the
-port is taken (where a frame has several copies for one port, the one whose bytes match) and
-checked for bytes, abort flag and order; copies ahead of it in its list are lost (an error
-unless ``may_lose``), and a lost copy that arrives later is an order error. Copies of one frame
-to one port can have the same bytes in different queues (a list entry and a mirror copy to the
-CPU port, where frames leave unedited; a mirror copy and an unedited forwarded frame): on the
-CPU port the frame is taken for its copy in the queue of its dequeue (the queue manager's
-dequeue responses to the CPU port, by ingress port and ingress timestamp, which the trap
-header carries; a frame whose matching copies are all in other queues is an error, and so is,
-outside resets, a frame whose header names no dequeue); on the
-other ports for the matching copy with the fewest copies ahead of it in its list (then the
-higher queue), and when a copy is later found still ahead in its list while a same-bytes
-sibling was taken and nothing has left from its own list since, the two are swapped. A frame
+listed apart. A received frame is found by its tag, and the queue it left from by its
+dequeue: the scoreboard notes the queue of every dequeue response of the queue manager
+(through the probe) by egress port and the descriptor's ingress timestamp, which names the
+frame (the packer starts at most one frame per core cycle). For a frame received on a MAC
+port the timestamp is the one of its start word at the parser input (the core-bus monitor
+records it by tag); on the CPU port the trap header carries it. Copies of one frame to one
+port leave in the order of their dequeues there, so each received frame is matched to its
+copy in the queue of its own dequeue (of several copies there, the first whose bytes match)
+and checked for bytes, abort flag and order; copies ahead of it in its list are lost (an error
+unless ``may_lose``), and a lost copy that arrives later is an order error. A frame that has no
+pending copy in the queue it left from is an error, and so is, outside resets (which clear the
+notes), a frame with no noted dequeue. Copies of one frame with the same bytes in different
+queues of one port (a list entry and a mirror copy to the CPU port, a mirror copy and an
+unedited forwarded frame) are therefore told apart exactly; nothing is inferred from the
+order of the lists. A frame
 predicted dropped that leaves, an unknown tag, a second frame for a copy already received and
 an aborted frame are errors (during a reset window they are counted as tolerated instead). At
 the end: every pending copy is lost (same rule), an either-way frame must match one of its two
@@ -430,10 +432,17 @@ enqueue and dequeue counters equal; queue drop counters summing to the admission
 ``read_mc`` (the multicast, routing, learning and counter runs) also the replicator's tables
 (copies enqueued per queue equal the model's; copy drops of untimed reasons against the copies
 lost; ``DROP_EMPTY_GROUP`` equal) and the exact-match event counters (compared by the learning
-and counter runs). In strict runs (line rate, parser burst, idle latency, reset_domains, edits,
-route_change on the Edge-switch, learning, counters, mc_target) every untimed count must be
-zero (``route_change`` on Lab-min reconciles ingress overflow drops: its core carries less
-than its four ports). ``finish()``
+and counter runs). ``check_losses()`` (``route_change``, ``slow_port``) also reconciles the
+losses per queue and per source port: a unicast frame lost whole to queue q is a drop charged
+to q (queue drop counter: admission, buffer exhausted, no descriptor) or an ingress overflow
+(no queue), so each queue's drop count lies between its lost unicast frames and those plus
+its lost replicated frames of a forward action, and the lost unicast frames in excess of
+their queues' counts sum to at most the ingress overflows; the copies lost from replicated
+frames of which other copies left are at most the replicator's queue drop count of their
+queue, which exceeds them by at most the copies there of replicated frames lost whole; each
+source port's receive counter is below the model's by at most the frames lost whole from it.
+In strict runs (line rate, parser burst, idle latency, reset_domains, edits, learning,
+counters, mc_target) every untimed count must be zero. ``finish()``
 also counts the confirmed frames by resolver row, the copies received by kind and the copies
 received at the CPU port by the trap reason each copy carries.
 

@@ -20,6 +20,10 @@
 // Egress FIFO writes: the frames written into each port's core-side egress FIFO are rebuilt
 // far enough to know their tag: ef_start_of[tag] is the cycle of a frame's first word,
 // ef_log lists (port, tag, first word, last word) in write order (the reset tests).
+// Ingress timestamps: every frame rebuilt at the parser input records its start word's
+// ingress timestamp by its tag (ts_of). The packer starts at most one frame per core cycle, so
+// the timestamp names the frame; the queue manager's dequeue response carries it in the
+// descriptor, and the scoreboard finds the dequeue of each frame that leaves a MAC port by it.
 // Same-type collisions: cycles in which a parser stage's o_coll is high, per stage, also with
 // egress back-pressure from a MAC (eg_bp) and with the buffer manager not taking the parser's
 // words; each is sampled into the coverage (cg_coll).
@@ -50,6 +54,8 @@ class ita_core_monitor;
   // Start lane and cycle of the last word of each rebuilt frame, by its tag
   int unsigned lane_of[int unsigned];
   longint unsigned last_of[int unsigned];
+  // Ingress timestamp of each rebuilt frame's start word, by its tag
+  bit [31:0] ts_of[int unsigned];
   // Acceptance statistics
   longint unsigned words;
   longint unsigned starts;
@@ -71,6 +77,7 @@ class ita_core_monitor;
   local bit in_frame;
   local longint unsigned t_first;
   local int unsigned cur_lane;
+  local ita_pkg::sop_meta_t cur_meta;
   local bit ef_armed;
   // Parse results
   bit track_res;
@@ -156,6 +163,7 @@ class ita_core_monitor;
     f.t_last         = crif.core_cycle;
     lane_of[f.tag()] = cur_lane;
     last_of[f.tag()] = crif.core_cycle;
+    ts_of[f.tag()]   = 32'(cur_meta.ts);
     f.stack_code     = cur_lane;  // carries the start lane to the subscriber
     void'(out.try_put(f));
     cur.delete();
@@ -324,6 +332,7 @@ class ita_core_monitor;
       in_frame = 1'b1;
       t_first  = crif.core_cycle;
       cur_lane = c.sop_lane;
+      cur_meta = c.meta;
       starts++;
       if (track_res) begin
         slots.push_back('{meta: c.meta, have_tag: 1'b0, tag: 0, have_res: 1'b0, res_cycle: 0});

@@ -7,16 +7,17 @@
 // egress queue leave in arrival order, and the multicast replicator's copies reach each port
 // in frame order; the order between a unicast and a replicated flow is not kept (the
 // architecture chapter, "Ordering"), so the two are listed apart. egress() finds a received
-// frame by its tag, takes the pending copy of that frame for the port (the one whose bytes
-// match, where a frame has several copies for one port) and checks bytes, abort flag and
-// order. Copies of one frame to one port with the same bytes in different queues (a list
-// entry and a mirror copy to the CPU port, where frames leave unedited) cannot be told apart
-// at egress: the frame is taken for one of them, and when a copy later found still ahead in
-// its order list has such a received sibling, the two are swapped where the order allows
-// (rebind()). On the CPU port the queue is known: watch_cpu_deq() notes the queue of every
-// dequeue to the CPU port by the frame's ingress port and timestamp, which the trap header
-// carries, and the frame is taken for its copy in that queue (an error if it has none there;
-// outside resets, a CPU-port frame whose header names no noted dequeue is an error too).
+// frame by its tag and the queue it left from by its dequeue: watch_deq() notes the queue of
+// every dequeue (the queue manager's dequeue response, through the probe) by egress port and
+// the descriptor's ingress timestamp, which names the frame (the packer starts at most one
+// frame per core cycle). A frame that leaves a MAC port finds its timestamp by its tag (the
+// core monitor's ts_of, from the frame's start word at the parser input); a frame that leaves
+// the CPU port, in its trap header. Copies of one frame to one port leave in the order of
+// their dequeues, so the n-th copy of a frame to leave a port is the one of its n-th dequeue
+// there. The frame is taken for its pending copy in that queue (of several there, the first
+// in its order list whose bytes match) and bytes, abort flag and order are checked; it is an
+// error if the frame has no pending copy in that queue, and, outside resets (which clear the
+// notes), if no dequeue of it was noted.
 // Copies ahead of the one taken in its order list are lost copies: allowed only when the
 // prediction says a drop the model cannot time may take them (may_lose), and each is
 // reconciled with the switch's drop counters at the end. A lost copy that arrives later is an
@@ -90,14 +91,11 @@ class ita_scoreboard;
   int unsigned got_n[int unsigned];
   // Frames seen per egress port, in arrival order (every frame, matched or not)
   longint unsigned rx_count[int unsigned];
-  // Per order list (okey), the port's frame count (rx_seq) of the copy received last from it;
-  // how many copies took the place of a same-bytes copy of their frame (rebind())
-  longint unsigned last_rx_seq[int unsigned];
-  longint unsigned rebound;
-  // Queues of the dequeues to the CPU port, in order, by ingress port and timestamp
-  int unsigned cpu_deq_q[bit [39:0]][$];
-  longint unsigned cpu_deq_n;  // CPU-port frames whose queue was known from their dequeue
-  ita_mdl_copy by_queue[$];  // copies taken by their queue where a same-bytes sibling was pending
+  // Queues of the dequeues, in dequeue order, by egress port and ingress timestamp
+  int unsigned deq_q[bit [39:0]][$];
+  longint unsigned deq_n;  // frames received whose queue was taken from their dequeue
+  // The core monitor (ingress timestamps of the frames at the parser input, by tag)
+  ita_core_monitor cmon;
   // Queue watermarks and latency histograms from the queue manager's enqueues and dequeues
   // (watch_obs(); a test that checks them starts it)
   ita_mdl_obs obs;
@@ -129,8 +127,8 @@ class ita_scoreboard;
     touched_total    = 0;
     lost_touched     = 0;
     withdrawn        = 0;
-    rebound          = 0;
-    cpu_deq_n        = 0;
+    deq_n            = 0;
+    cmon             = null;
   endfunction
 
   // Steps the watermark and histogram model (ita_mdl_obs) once per core cycle with the queue
@@ -150,26 +148,36 @@ class ita_scoreboard;
     end
   endtask
 
-  // Notes the queue of every dequeue to the CPU port (the queue manager's dequeue response),
-  // keyed by the frame's ingress port and ingress timestamp: its frames leave on the trap
-  // stream in dequeue order, unedited, behind a trap header that carries both.
-  task watch_cpu_deq(virtual ita_core_probe_if vif);
+  // Notes the queue of every dequeue (the queue manager's dequeue response), keyed by the
+  // egress port and the descriptor's ingress timestamp: a port's frames leave in the order of
+  // its dequeues (a frame of a port with transmit disabled is dequeued and not sent; its note
+  // is never taken).
+  task watch_deq(virtual ita_core_probe_if vif);
     forever begin
       @(posedge vif.clk);
       // A core reset restarts the timestamps and ends every frame in flight.
-      if (!vif.rst_n) cpu_deq_q.delete();
-      else if (vif.deq.vld && int'(vif.deq.port) == mdl.cfg.cpu_port)
-        cpu_deq_q[{8'(vif.deq.pkt.src_port), 32'(vif.deq.pkt.ts_in)}].push_back(vif.deq.queue);
+      if (!vif.rst_n) deq_q.delete();
+      else if (vif.deq.vld)
+        deq_q[{8'(vif.deq.port), 32'(vif.deq.pkt.ts_in)}].push_back(vif.deq.queue);
     end
   endtask
 
-  // The queue of a frame received on the CPU port, from its dequeue; -1 when none was noted.
-  local function int cpu_queue(ita_frame got);
+  // The queue a received frame left from, from its dequeue; -1 when none was noted. On the CPU
+  // port the trap header carries the ingress timestamp (bytes 8 to 11); on a MAC port it is
+  // the one of the frame's start word at the parser input (by its tag).
+  local function int deq_queue(ita_frame got);
     bit [39:0] key;
-    if (got.data.size() < ita_pkg::TRAP_HDR_B) return -1;
-    key = {got.data[1], got.data[8], got.data[9], got.data[10], got.data[11]};
-    if (!cpu_deq_q.exists(key) || cpu_deq_q[key].size() == 0) return -1;
-    return int'(cpu_deq_q[key].pop_front());
+    bit [31:0] ts;
+    if (got.dst_port == mdl.cfg.cpu_port) begin
+      if (got.data.size() < ita_pkg::TRAP_HDR_B) return -1;
+      ts = {got.data[8], got.data[9], got.data[10], got.data[11]};
+    end else begin
+      if (cmon == null || !cmon.ts_of.exists(got.tag())) return -1;
+      ts = cmon.ts_of[got.tag()];
+    end
+    key = {8'(got.dst_port), ts};
+    if (!deq_q.exists(key) || deq_q[key].size() == 0) return -1;
+    return int'(deq_q[key].pop_front());
   endfunction
 
   // Starts a new phase after a reset: copies still pending are lost (allowed where the
@@ -205,9 +213,7 @@ class ita_scoreboard;
     row_count.delete();
     trap_by_reason.delete();
     copies_by_kind.delete();
-    last_rx_seq.delete();
-    cpu_deq_q.delete();
-    by_queue.delete();
+    deq_q.delete();
   endfunction
 
   function void error(string msg);
@@ -252,76 +258,6 @@ class ita_scoreboard;
       while (i > 0 && order_q[k][i-1].parent.frm.id > x.frm.id) i--;
       order_q[k].insert(i, c);
     end
-  endfunction
-
-  // Index of c in its frame's copy list.
-  static function int copy_idx(ita_mdl_copy c);
-    foreach (c.parent.copies[i]) if (c.parent.copies[i] == c) return i;
-    return -1;
-  endfunction
-
-  // Where s goes back into its order list k: after the copies of earlier frames and those of
-  // its own frame that come before it in the frame's copy order.
-  local function int back_at(int unsigned k, ita_mdl_copy s);
-    int n;
-    int i;
-    n = order_q[k].size();
-    i = copy_idx(s);
-    while (n > 0) begin
-      ita_mdl_copy z;
-      z = order_q[k][n-1];
-      if (z.parent.frm.id < s.parent.frm.id) break;
-      if (z.parent == s.parent && copy_idx(z) < i) break;
-      n--;
-    end
-    return n;
-  endfunction
-
-  local function bit taken_by_queue(ita_mdl_copy s);
-    foreach (by_queue[i]) if (by_queue[i] == s) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  static function bit same_bytes(ita_mdl_copy a, ita_mdl_copy b);
-    return (a.exp_data == b.exp_data) && (a.cmp_skip == b.cmp_skip);
-  endfunction
-
-  // y, a pending copy, is ahead of the copy that has just left in y's order list, so y is lost,
-  // unless the egress frame taken earlier for a copy s of the same frame to the same port with
-  // the same bytes, in another order list, was in fact y (the egress frame does not say its
-  // queue). That holds when nothing left from y's list after s did: then y takes s's place as
-  // received, and s is pending again at its place in its list when nothing left from s's list
-  // after it either, else s is the lost one. Returns 1 when y took s's place.
-  local function bit rebind(ita_mdl_copy y);
-    ita_mdl_expect x;
-    int unsigned   ky;
-    if (y.optional) return 1'b0;
-    x  = y.parent;
-    ky = okey(y);
-    foreach (x.copies[i]) begin
-      ita_mdl_copy s;
-      int unsigned ks;
-      s  = x.copies[i];
-      ks = okey(s);
-      if (s == y || s.optional || s.port != y.port || ks == ky) continue;
-      if (s.state != ita_mdl_copy::CS_RECEIVED || !same_bytes(s, y)) continue;
-      if (s.port == mdl.cfg.cpu_port && taken_by_queue(s)) continue;
-      if (last_rx_seq.exists(ky) && last_rx_seq[ky] > s.rx_seq) continue;
-      y.state = ita_mdl_copy::CS_RECEIVED;
-      y.rx_seq = s.rx_seq;
-      y.t_first = s.t_first;
-      last_rx_seq[ky] = s.rx_seq;
-      rebound++;
-      if (last_rx_seq.exists(ks) && last_rx_seq[ks] == s.rx_seq) begin
-        s.state = ita_mdl_copy::CS_PENDING;
-        order_q[ks].insert(back_at(ks, s), s);
-        x.update_state();
-      end else begin
-        mark_lost(s, $sformatf("its frame taken for %s", y.brief()));
-      end
-      return 1'b1;
-    end
-    return 1'b0;
   endfunction
 
   // A decided prediction's copies join their order lists at the place of the frame id
@@ -517,59 +453,40 @@ class ita_scoreboard;
       end
       return;
     end
-    // The copy whose bytes match, else the first one for the port (its difference reported).
-    // Copies of one frame to one port in different queues can have the same bytes (a mirror
-    // copy and the forwarded frame, a list entry and a mirror copy to the CPU port): the frame
-    // does not say its queue, so of the matching copies the one with the fewest copies ahead of
-    // it in its order list is taken (those ahead would be lost: the fewest losses), and among
-    // several such the one in the higher queue; rebind() corrects the choice when a later frame
-    // shows that the other one left here.
-    // On the CPU port only the copies in the queue of its dequeue are taken.
-    hq = (got.dst_port == mdl.cfg.cpu_port) ? cpu_queue(got) : -1;
-    if (hq >= 0) cpu_deq_n++;
-    // The trap header's ingress port and timestamp are the dequeued descriptor's; outside
-    // resets (which clear the notes) every CPU-port frame finds its dequeue by them.
-    if (got.dst_port == mdl.cfg.cpu_port && hq < 0 && !tolerant && !abort_ok && !x.touched)
+    // The queue the frame left from, from its dequeue. Outside resets (which clear the notes)
+    // every received frame finds its dequeue.
+    hq = deq_queue(got);
+    if (hq >= 0) deq_n++;
+    if (hq < 0 && !tolerant && !abort_ok && !x.touched)
       error($sformatf(
-            "port %0d: %s: no dequeue to the CPU port of its trap header's %s",
+            "port %0d: %s: no dequeue to the port noted with its ingress timestamp",
             got.dst_port,
-            x.brief(),
-            "ingress port and timestamp"
+            x.brief()
             ));
+    // Of the pending copies for the port in that queue (copies of one frame in one queue are
+    // listed in the frame's copy order), the first whose bytes match, else the first (its
+    // difference reported); without a noted dequeue (resets only), the first whose bytes match.
     c   = cand[0];
     why = c.compare(got);
     begin
       bit found;
-      int unsigned best;
+      bit in_q;
       found = 1'b0;
-      best  = 0;
+      in_q  = 1'b0;
       foreach (cand[i]) begin
-        int unsigned kk;
-        int unsigned ahead;
-        if (cand[i].compare(got) != "") continue;
+        if (found) break;
         if (hq >= 0 && int'(cand[i].queue) != hq) continue;
-        kk    = okey(cand[i]);
-        ahead = 0;
-        foreach (order_q[kk][j]) begin
-          if (order_q[kk][j] == cand[i]) break;
-          ahead++;
+        if (!in_q) begin
+          c    = cand[i];
+          why  = c.compare(got);
+          in_q = 1'b1;
         end
-        if (!found || ahead < best || (ahead == best && cand[i].queue > c.queue)) begin
-          c     = cand[i];
-          why   = "";
-          best  = ahead;
-          found = 1'b1;
-        end
+        if (cand[i].compare(got) != "") continue;
+        c     = cand[i];
+        why   = "";
+        found = 1'b1;
       end
-      if (!found && hq >= 0) begin
-        foreach (cand[i]) begin
-          if (cand[i].compare(got) == "") begin
-            c   = cand[i];
-            why = $sformatf("left from queue %0d, predicted in queue %0d", hq, c.queue);
-            break;
-          end
-        end
-      end
+      if (!in_q) why = $sformatf("left from queue %0d, predicted in queue %0d", hq, c.queue);
     end
     if (why != "" && tolerant) begin
       tolerated++;
@@ -588,24 +505,11 @@ class ita_scoreboard;
             )
             ));
     k = okey(c);
-    while (order_q[k].size() > 0 && order_q[k][0] != c) begin
-      ita_mdl_copy y;
-      y = order_q[k].pop_front();
-      if (rebind(y)) continue;
-      mark_lost(y, $sformatf("before %s", x.frm.brief()));
-    end
+    while (order_q[k].size() > 0 && order_q[k][0] != c)
+    mark_lost(order_q[k].pop_front(), $sformatf("before %s", x.frm.brief()));
     if (order_q[k].size() > 0) void'(order_q[k].pop_front());
-    if (hq >= 0) begin
-      foreach (cand[i]) begin
-        if (cand[i] != c && same_bytes(cand[i], c)) begin
-          by_queue.push_back(c);
-          break;
-        end
-      end
-    end
-    last_rx_seq[k] = seq;
-    c.state = ita_mdl_copy::CS_RECEIVED;
-    c.rx_seq = seq;
+    c.state   = ita_mdl_copy::CS_RECEIVED;
+    c.rx_seq  = seq;
     c.t_first = got.t_first;
     // Either-way: the same output may be a copy of both predictions.
     if (c.optional) begin
@@ -780,6 +684,7 @@ class ita_scoreboard;
     longint unsigned taken_txd;  // copies predicted dropped at the dispatcher, taken earlier
     longint unsigned untimed_sum;
     longint unsigned rx_deficit;
+    longint unsigned plus;
     bad = 0;
     taken = 0;
     taken_txd = 0;
@@ -803,9 +708,13 @@ class ita_scoreboard;
         end
         continue;
       end
-      if (dut.drop[r].pkts > mdl.cnt.drop[r].pkts ||
+      // Transmit disabled: up to txd_plus more, the copies of replicated frames lost whole that
+      // reached the dispatcher (their bytes then not compared)
+      plus = (re == ita_pkg::DROP_TX_DISABLED) ? mdl.cnt.txd_plus.pkts : 0;
+      if (dut.drop[r].pkts > mdl.cnt.drop[r].pkts + plus ||
           (strict && dut.drop[r].pkts != mdl.cnt.drop[r].pkts) ||
-          (dut.drop[r].pkts == mdl.cnt.drop[r].pkts && dut.drop[r].bytes != mdl.cnt.drop[r].bytes))
+          (plus == 0 && dut.drop[r].pkts == mdl.cnt.drop[r].pkts &&
+           dut.drop[r].bytes != mdl.cnt.drop[r].bytes))
       begin
         bad++;
         error($sformatf(
@@ -890,14 +799,18 @@ class ita_scoreboard;
             ));
     end
     // Queue counters: every lost frame is lost before its enqueue; a copy predicted dropped at
-    // the dispatcher may have been taken before its enqueue in a lossy run (enq_opt).
+    // the dispatcher may have been taken before its enqueue in a lossy run (enq_opt), and one
+    // of a replicated frame lost whole may have been enqueued (enq_plus).
     for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) begin
       ita_mdl_counters::cnt_t o;
+      ita_mdl_counters::cnt_t u;
       o = mdl.cnt.enq_opt[q];
-      if (dut.enq[q].pkts > mdl.cnt.enq[q].pkts || dut.enq[q].pkts + o.pkts < mdl.cnt.enq[q].pkts ||
+      u = mdl.cnt.enq_plus[q];
+      if (dut.enq[q].pkts > mdl.cnt.enq[q].pkts + u.pkts ||
+          dut.enq[q].pkts + o.pkts < mdl.cnt.enq[q].pkts ||
           dut.deq[q].pkts != dut.enq[q].pkts || dut.deq[q].bytes != dut.enq[q].bytes ||
-          (o.pkts == 0 && (dut.enq[q].bytes != mdl.cnt.enq[q].bytes ||
-                           dut.enq[q].pkts != mdl.cnt.enq[q].pkts))) begin
+          (o.pkts == 0 && u.pkts == 0 && (dut.enq[q].bytes != mdl.cnt.enq[q].bytes ||
+                                          dut.enq[q].pkts != mdl.cnt.enq[q].pkts))) begin
         bad++;
         error($sformatf(
               "queue %0d: switch enq %0d/%0d deq %0d/%0d, model enq %0d/%0d deq %0d/%0d",
@@ -953,9 +866,14 @@ class ita_scoreboard;
     longint unsigned all_n;
     int unsigned sorted[$];
     bad = 0;
+    // Copies enqueued per queue: the model's, plus up to enq_plus (copies predicted dropped at
+    // the dispatcher of replicated frames lost whole, their bytes then not compared).
     for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) begin
-      if (dut.mc_copy[q].pkts != mdl.cnt.mc_copy[q].pkts ||
-          dut.mc_copy[q].bytes != mdl.cnt.mc_copy[q].bytes) begin
+      longint unsigned u;
+      u = mdl.cnt.enq_plus[q].pkts;
+      if (dut.mc_copy[q].pkts < mdl.cnt.mc_copy[q].pkts ||
+          dut.mc_copy[q].pkts > mdl.cnt.mc_copy[q].pkts + u ||
+          (u == 0 && dut.mc_copy[q].bytes != mdl.cnt.mc_copy[q].bytes)) begin
         bad++;
         error($sformatf(
               "replicator copies of queue %0d: switch %0d/%0d, model %0d/%0d",
@@ -1000,6 +918,9 @@ class ita_scoreboard;
       lo -= sorted[sorted.size()-1-i];
       hi -= sorted[i];
     end
+    // A copy predicted dropped at the dispatcher of a replicated frame lost whole may have been
+    // enqueued (not dropped at admission): up to txd_plus fewer copy drops.
+    lo = (lo > mdl.cnt.txd_plus.pkts) ? lo - mdl.cnt.txd_plus.pkts : 0;
     if (m < lost_copies + lo || m > lost_copies + hi + taken_txd || (strict && m != 0)) begin
       bad++;
       error($sformatf(
@@ -1010,6 +931,143 @@ class ita_scoreboard;
             lo,
             hi
             ));
+    end
+    return bad;
+  endfunction
+
+  // The frames and copies lost, by queue and by source port, against the counters that have
+  // a queue or a port (after finish() and check_counters(), dut as read there; mc: the
+  // replicator's tables were read). A unicast frame lost whole to queue q was dropped at the
+  // buffer manager, charged to q (qdrop: admission, buffer exhausted, no descriptor), or taken
+  // by an ingress overflow before the parser (no queue). An exhausted replicated frame of a
+  // forward action is charged to its unicast destination's queue too; one of a group action to
+  // no queue; a replicated frame that reached the replicator loses each copy to that copy's
+  // queue (mc_qdrop). So per queue q, with U lost unicast frames, R lost replicated frames with
+  // their unicast copy in q, C copies in q of replicated frames lost whole and L copies in q lost
+  // from replicated frames of which other copies left:
+  //   qdrop[q] <= U + R, and the U - qdrop[q] in excess sum to at most the ingress overflows;
+  //   L <= mc_qdrop[q] <= L + C (with mc);
+  // per source port, the receive counter is below the model's by at most the frames lost
+  // whole from that port. Copies predicted dropped at the dispatcher that an untimed drop took
+  // first (transmit disabled) widen every upper bound by their number. Prints each queue and
+  // port with losses. Returns the number of mismatches.
+  function int unsigned check_losses(ita_mdl_counters dut, bit mc);
+    int unsigned bad;
+    longint unsigned u_q[int unsigned];
+    longint unsigned r_q[int unsigned];
+    longint unsigned c_q[int unsigned];
+    longint unsigned l_q[int unsigned];
+    longint unsigned lost_src[int unsigned];
+    longint unsigned excess;
+    longint unsigned ov;
+    longint unsigned txd;
+    bad = 0;
+    for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) begin
+      u_q[q] = 0;
+      r_q[q] = 0;
+      c_q[q] = 0;
+      l_q[q] = 0;
+    end
+    for (int unsigned p = 0; p <= mdl.cfg.nports; p++) lost_src[p] = 0;
+    foreach (all[i]) begin
+      ita_mdl_expect x;
+      ita_mdl_expect y;
+      x = all[i];
+      if (x.touched) continue;
+      y = (x.chosen == 1) ? x.alt : x;
+      if (x.state == ita_mdl_expect::ST_LOST) begin
+        lost_src[x.frm.src_port]++;
+        foreach (y.copies[j]) begin
+          ita_mdl_copy c;
+          c = y.copies[j];
+          if (c.state != ita_mdl_copy::CS_LOST) continue;
+          if (!y.replicated) u_q[c.qid]++;
+          else begin
+            c_q[c.qid]++;
+            if (c.kind == ita_mdl_copy::CK_UNICAST) r_q[c.qid]++;
+          end
+        end
+      end else if (x.state inside {ita_mdl_expect::ST_RECEIVED, ita_mdl_expect::ST_DROPPED}) begin
+        foreach (y.copies[j])
+        if (y.copies[j].state == ita_mdl_copy::CS_LOST && y.replicated) l_q[y.copies[j].qid]++;
+      end
+    end
+    ov  = dut.drop[ita_pkg::DROP_ING_OVERFLOW].pkts;
+    txd = 0;
+    if (mdl.cnt.drop[ita_pkg::DROP_TX_DISABLED].pkts > dut.drop[ita_pkg::DROP_TX_DISABLED].pkts)
+      txd = mdl.cnt.drop[ita_pkg::DROP_TX_DISABLED].pkts - dut.drop[ita_pkg::DROP_TX_DISABLED].pkts;
+    excess = 0;
+    for (int unsigned q = 0; q < mdl.cfg.total_queues(); q++) begin
+      longint unsigned qd;
+      longint unsigned mq;
+      qd = dut.qdrop[q].pkts;
+      mq = mc ? dut.mc_qdrop[q].pkts : 0;
+      if (u_q[q] > qd) excess += u_q[q] - qd;
+      if (qd != 0 || mq != 0 || u_q[q] != 0 || c_q[q] != 0 || l_q[q] != 0)
+        $display(
+            "scoreboard: queue %0d (port %0d queue %0d): %0d %s %0d %s %0d %s %0d, %s %0d",
+            q,
+            q / mdl.cfg.nqueues,
+            q % mdl.cfg.nqueues,
+            u_q[q],
+            "unicast frames lost, queue drops counted",
+            qd,
+            "; copies lost from frames lost whole",
+            c_q[q],
+            "and from frames received",
+            l_q[q],
+            "replicator queue drops counted",
+            mq
+        );
+      if (qd > u_q[q] + r_q[q] + txd) begin
+        bad++;
+        error($sformatf(
+              "queue %0d: %0d queue drops counted, %0d unicast and %0d replicated frames lost",
+              q,
+              qd,
+              u_q[q],
+              r_q[q]
+              ));
+      end
+      if (mc && (mq < l_q[q] || mq > l_q[q] + c_q[q] + txd)) begin
+        bad++;
+        error($sformatf(
+              "queue %0d: %0d replicator queue drops counted, %0d copies lost, %0d %s",
+              q,
+              mq,
+              l_q[q],
+              c_q[q],
+              "copies of replicated frames lost whole"
+              ));
+      end
+    end
+    if (excess > ov) begin
+      bad++;
+      error($sformatf(
+            "%0d unicast frames lost beyond their queues' drop counts, %0d ingress overflows",
+            excess,
+            ov
+            ));
+    end
+    for (int unsigned p = 0; p <= mdl.cfg.nports; p++) begin
+      longint unsigned d;
+      d = (mdl.cnt.rx[p].pkts > dut.rx[p].pkts) ? mdl.cnt.rx[p].pkts - dut.rx[p].pkts : 0;
+      if (d != 0 || lost_src[p] != 0)
+        $display(
+            "scoreboard: source port %0d: %0d frames lost whole, %0d not counted received",
+            p,
+            lost_src[p],
+            d
+        );
+      if (d > lost_src[p]) begin
+        bad++;
+        error($sformatf(
+              "source port %0d: receive counter %0d below the model, %0d frames lost",
+              p,
+              d,
+              lost_src[p]
+              ));
+      end
     end
     return bad;
   endfunction
@@ -1044,8 +1102,7 @@ class ita_scoreboard;
     };
     if (deferred_total != 0)
       s = {s, $sformatf("; %0d deferred decisions, %0d changed", deferred_total, deferred_changed)};
-    if (rebound != 0) s = {s, $sformatf("; %0d same-bytes copies swapped", rebound)};
-    if (cpu_deq_n != 0) s = {s, $sformatf("; %0d CPU-port frames taken by their queue", cpu_deq_n)};
+    s = {s, $sformatf("; %0d frames taken by the queue of their dequeue", deq_n)};
     if (touched_total != 0 || withdrawn != 0)
       s = {
         s,

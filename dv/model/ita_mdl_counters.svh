@@ -22,6 +22,12 @@ class ita_mdl_counters;
   // Enqueues and dequeues of copies predicted dropped at the dispatcher (transmit disabled)
   // that a drop the model cannot time may have taken before their enqueue
   cnt_t       enq_opt[int unsigned];
+  // Copies predicted dropped at the dispatcher (transmit disabled) of replicated frames lost
+  // whole: the model does not count them, but where the frame reached the replicator and only
+  // its other copies were dropped (admission per copy), the switch enqueued, dequeued and
+  // dropped them (per queue; their dispatcher drops in txd_plus)
+  cnt_t       enq_plus[int unsigned];
+  cnt_t       txd_plus;
 
   function new(ita_mdl_cfg c);
     cfg = c;
@@ -40,12 +46,14 @@ class ita_mdl_counters;
       mc_copy[q] = '{0, 0};
       mc_qdrop[q] = '{0, 0};
       enq_opt[q] = '{0, 0};
+      enq_plus[q] = '{0, 0};
     end
     for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) begin
       drop[r] = '{0, 0};
       mc_drop[r] = '{0, 0};
     end
     for (int unsigned e = 0; e < 8; e++) em[e] = '{0, 0};
+    txd_plus = '{0, 0};
   endfunction
 
   // Takes the values of another record (indexed alike).
@@ -61,6 +69,8 @@ class ita_mdl_counters;
     mc_drop = b.mc_drop;
     em = b.em;
     enq_opt = b.enq_opt;
+    enq_plus = b.enq_plus;
+    txd_plus = b.txd_plus;
   endfunction
 
   // Subtracts a reading taken earlier (b, indexed alike): what was counted since then.

@@ -240,7 +240,10 @@ class ita_mdl_switch;
   // port (a copy dropped at the dispatcher: its drop reason).
   function void account(ita_mdl_expect x);
     if (x.rx_counted) cnt.add_rx(x.frm.src_port, x.rx_len);
-    if (x.state == ita_mdl_expect::ST_LOST) return;
+    if (x.state == ita_mdl_expect::ST_LOST) begin
+      account_lost(x.chosen == 1 ? x.alt : x);
+      return;
+    end
     if (x.reason != ita_pkg::DROP_NONE) begin
       if (x.drop_class == ita_mdl_expect::DCLS_MC) cnt.add_mc_drop(x.reason, x.rx_len);
       else
@@ -249,6 +252,22 @@ class ita_mdl_switch;
       return;
     end
     account_copies(x.chosen == 1 ? x.alt : x);
+  endfunction
+
+  // A replicated frame lost whole was dropped before the replicator (no copy enqueued) or copy
+  // by copy at admission; in the second case its copies predicted dropped at the dispatcher
+  // may have been enqueued and dropped there (cnt.enq_plus, cnt.txd_plus).
+  local function void account_lost(ita_mdl_expect y);
+    if (!y.replicated) return;
+    foreach (y.copies[i]) begin
+      ita_mdl_copy c;
+      c = y.copies[i];
+      if (c.state != ita_mdl_copy::CS_DROPPED || c.reason != ita_pkg::DROP_TX_DISABLED) continue;
+      cnt.enq_plus[c.qid].pkts += 1;
+      cnt.enq_plus[c.qid].bytes += y.rx_len;
+      cnt.txd_plus.pkts += 1;
+      cnt.txd_plus.bytes += y.rx_len;
+    end
   endfunction
 
   local function void account_copies(ita_mdl_expect y);
