@@ -17,7 +17,8 @@ is registered in ``dv/tb/top/tb.mk``:
 * the same testbench, Edge-switch only (the performance targets): ``line_rate``,
   ``line_rate_25g``, ``parser_burst``, ``mc_target``;
 * the same testbench, both configurations, the scheduler's targets: ``incast``, ``dwrr``
-  (Lab-min with an offered load chosen from its configuration, see below).
+  (Lab-min with an offered load chosen from its configuration, see below);
+* the same testbench, both configurations, admission at its reset state: ``slow_port``.
 
 Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run
 starts from random initial state (built with ``--x-assign unique --x-initial unique``, run
@@ -72,7 +73,10 @@ Tests
        error, also in the tolerant windows); the last phase passes the scoreboard and the
        counter check on its own (the sweep cleared the counters)
    * - ``buffer_exhaust``
-     - every egress port paused (held); every MAC port sends frames of the largest size
+     - admission thresholds off on every queue (``ALPHA`` 0, ``RESERVE`` 0, read back against
+       the model; at the reset state each queue's excess would be dropped by admission before
+       the buffer is full); every egress port paused (held); every MAC port sends frames of
+       the largest size
        (2,048 / 9,216 bytes) to random other ports, about 1.5 buffers' worth plus eight
        frames (Lab-min 20 frames for 256 cells, Edge-switch 178 for 16,384 cells); then the
        pauses are released
@@ -191,9 +195,15 @@ Tests
      - old or new route set per frame, never a mix (either-way within one cycle of the
        commit); every commit taken by the model; at least one decision changed by a commit;
        drained within 50 status reads; no row or frame left in any source's ingress FIFO at
-       quiescence (``TBL_ING_PORT``); counters (strict on the Edge-switch). Prints for
-       information the parser input's cycles with a word taken, held back and without the
-       buffer manager's ready while the traffic ran (per 10,000 cycles with ``+profile``)
+       quiescence (``TBL_ING_PORT``); no cell leaked. The load offers some ports more than
+       they transmit (Edge-switch: ports 2 to 4 and the CPU port), so admission (its reset
+       state) drops their excess, and on Lab-min ingress overflow takes frames too: counters
+       reconciled as in the random runs, and per queue and source port (``check_losses``: each
+       queue's drop counter against the unicast frames lost to it, the replicator's queue
+       drops against the copies lost there, each receive counter against the frames lost from
+       that port), the untimed drops printed by reason and by queue. Prints for information
+       the parser input's cycles with a word taken, held back and without the buffer
+       manager's ready while the traffic ran (per 10,000 cycles with ``+profile``)
    * - ``mc_random``
      - flood groups, the group of ``MAC_GROUP`` (random members, no exclusion), mixed egress
        tagging, ingress and egress mirror ports, a random mirror destination, entries with the
@@ -351,6 +361,24 @@ Tests
        queues hold a packet, from its first beat to the end of the ingress traffic) asserted
        0; ``MEASURE incast_lost_to_other_ports`` asserted 0; frames to port 0 reconciled with
        the admission drops
+   * - ``slow_port``
+     - admission at its reset state (read back against the model first: every queue alpha 1
+       and a reserve of one cell, no port limit, the reserve sum); bridging, every frame in
+       queue 0. Port 2's MAC takes 20 % of the beats and pauses often, half the pauses 3,000
+       cycles long; every other MAC port sends 160 frames, every second one (1,500 bytes) to
+       port 2 and the others (64 to 1,500 bytes) to random other ports that are not port 2;
+       port 2 sends 160 to the others. Edge-switch: every port at line rate with the 25GbE
+       spacing; Lab-min: every port at about 3/5 of line rate (within what its core
+       carries). About two thirds of a source's bytes go to port 2, so it is offered about 4.6
+       (Lab-min 1.2) ports' worth of line rate and takes less than a fifth of one. Then port 2
+       takes every beat and the switch drains
+     - frames not to port 2 never lost (``MEASURE slow_port_lost_to_other_ports`` asserted 0),
+       in order, byte for byte; frames to port 2 lost only to admission: no
+       ``DROP_BUF_EXHAUSTED``, ``DROP_ING_OVERFLOW`` or ``DROP_NO_DESCRIPTOR`` counted, at
+       least one ``DROP_ADMISSION`` (``MEASURE slow_port_admission_drops``) and exactly as many
+       as frames lost, port 2's queue 0 drop counter equal to them and every other queue's 0;
+       every counter against the model, ``check_losses``; no cell leaked. The lowest free and
+       shared free cell counts read while the traffic runs printed for information
    * - ``dwrr``
      - Edge-switch: port 1's eight queues in the DWRR group, weights 1, 2, 3, 5, 7, 9, 11, 13
        (quantum weight x 256 bytes), each queue limited to 400 cells by admission. Lab-min:
@@ -624,6 +652,12 @@ runs it on the Edge-switch too). Counters over a reset window are not compared
 than the integration chapter's minimum is not applied. The older runs (``random_unicast``,
 ``reset_traffic``, ``table_writes``, ``interrupts``, ``reset_domains``, ``buffer_exhaust``)
 do not read the replicator's and the exact-match engine's counter tables.
+Admission at its reset state (alpha 1, a reserve of one cell) is run with one congested queue
+of one port (``slow_port``, ``route_change``, ``incast``'s port 0 with its port limit); several
+congested queues of one port without a port limit (which together may hold up to
+``k/(k+1)`` of the shared pool) are not run at the top level. ``check_losses`` (losses per
+queue and per source port against the counters) runs in ``route_change`` and ``slow_port``
+only; the other lossy runs reconcile the totals.
 
 Results of the last run
 -----------------------

@@ -347,6 +347,11 @@ module ita_tb_top;
         x = new(CFG);
         t = x;
       end
+      "slow_port": begin
+        ita_test_slow_port x;
+        x = new(CFG);
+        t = x;
+      end
       default: begin
         $error("unknown test %s", name);
         $display("TEST FAILED: unknown test");

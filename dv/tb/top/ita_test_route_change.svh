@@ -14,9 +14,18 @@
 // old nodes are free again.
 // Checks: every copy by the scoreboard; every counter against the model; at least one
 // decision that a commit changed (a frame's prediction differs from the one made when it was
-// offered); every status poll reports drained within its bound; no cell leaked at quiescence.
-// Edge-switch: no drop the model cannot time (strict); Lab-min, whose core carries less than
-// its four ports, reconciles ingress overflow drops with the counters.
+// offered); every model commit seen on the request bus; every status poll reports drained
+// within its bound; no cell leaked and no frame left in an ingress FIFO at quiescence.
+// Drops the model cannot time: the load offers some ports more than they transmit (the
+// random gaps and lengths put more frames on some routes' ports than others: on the
+// Edge-switch ports 2 to 4 and the CPU port, whose consumer takes 70 % of the beats, for
+// longer than the buffer holds them), so the admission thresholds (their reset state) drop
+// the excess of those queues; on Lab-min, whose core carries less than its four ports,
+// ingress overflow takes frames too. Such drops are reconciled with the counters as in the
+// random runs: the frames the scoreboard misses equal the drops of the untimed reasons the
+// switch counted, per queue as the queue drop counters and the replicator's queue drop
+// counters allow and per source port as the receive counters allow (ita_scoreboard
+// check_losses); the drops are printed by reason and by queue.
 // Plusargs: +changes=N (default 12), +gap=N core cycles between changes (default 600),
 // +profile (the parser-input figures per 10,000 core cycles, for information).
 class ita_test_route_change extends ita_test_base;
@@ -170,9 +179,10 @@ class ita_test_route_change extends ita_test_base;
       env.mon[p].ready_pct = 100;
       env.mon[p].pause_en  = 1'b0;
     end
-    // Lab-min's core carries less than its four ports at line rate: ingress overflow may take
-    // frames there (reconciled with the counters)
-    env.mdl.lossy = !edge_cfg;
+    // Drops the model cannot time may take frames (see the header), reconciled with the
+    // counters
+    env.mdl.lossy = 1'b1;
+    env.read_mc = 1'b1;
     env.core_mon.track_res = 1'b1;
     env.defer_all = 1'b1;
     env.track_lpm = 1'b1;
@@ -206,7 +216,17 @@ class ita_test_route_change extends ita_test_base;
     check_no_leak();
     check_ingress_empty();
     env.sb.finish();
-    check_counters(edge_cfg);
+    check_counters(1'b0);
+    begin
+      int unsigned bad;
+      bad = env.sb.check_losses(dut_cnt, env.read_mc);
+      $display("%s: losses by queue and source port against the counters: %0d mismatches", name,
+               bad);
+      if (bad != 0) fail("losses by queue and source port differ from the counters");
+    end
+    $display("%s: %0d frames lost (%0d unicast, %0d replicated), %0d copies lost; %s", name,
+             env.sb.lost, env.sb.lost_uc, env.sb.lost_rep, env.sb.lost_copies,
+             "every loss reconciled with the untimed drops counted");
     $display("%s: %0d deferred decisions, %0d changed by a commit, %0d either-way", name,
              env.sb.deferred_total, env.sb.deferred_changed, env.sb.either_total);
     if (env.sb.deferred_changed == 0) fail("no frame's decision was changed by a commit");

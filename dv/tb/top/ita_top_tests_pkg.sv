@@ -30,4 +30,5 @@ package ita_top_tests_pkg;
   `include "ita_test_incast.svh"
   `include "ita_test_dwrr.svh"
   `include "ita_test_shaper.svh"
+  `include "ita_test_slow_port.svh"
 endpackage : ita_top_tests_pkg

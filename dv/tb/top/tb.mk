@@ -7,7 +7,8 @@
 #              targets (line_rate: 20,000 64-byte frames with tvalid held high; line_rate_25g:
 #              the same with the 25GbE spacing; parser_burst: the ingress-FIFO burst;
 #              mc_target, incast, dwrr: the multicast, incast and DWRR targets); incast
-#              and dwrr run in Lab-min too
+#              and dwrr run in Lab-min too; slow_port (both): a slow, oversubscribed port under
+#              the admission thresholds' reset state
 # dv/tb/top/cov_report.sh $(BUILD)/test/top_edge $(BUILD)/test/top_lab reads the coverage data.
 # Every run starts from random initial state (dv/run_test.sh gives +verilator+rand+reset+2)
 # with assertions on; +verilator+error+limit lets a run report several errors before it stops.
@@ -23,7 +24,7 @@ top_RUNS := model_parse random_unicast reset_traffic buffer_exhaust idle_latency
   table_range \
   interrupts reset_domains driver routed route_change mc_random mc_random_s2 \
   mc_random_s3 mc_random_mircpu edits learning counters shaper \
-  trace capture obs_exact trace_copies cap_join
+  trace capture obs_exact trace_copies cap_join slow_port
 top_VFLAGS := --coverage-user --timescale 1ps/1ps
 top_ARGS_model_parse := $(TOP_COMMON_ARGS) +test=model_parse +seed=3
 top_ARGS_random_unicast := $(TOP_COMMON_ARGS) +test=random_unicast +seed=7 +frames=2000
@@ -85,6 +86,11 @@ top_ARGS_cap_join := $(TOP_COMMON_ARGS) +test=cap_join +seed=127
 # shaper: measured queue and port shaper rates within the scheduler chapter's tolerance
 # (MEASURE shaper_queue_rate_error, shaper_port_rate_error).
 top_ARGS_shaper := $(TOP_COMMON_ARGS) +test=shaper +seed=71
+# slow_port: one slow MAC port (20 % ready, long pauses) offered several ports' worth of
+# traffic while the others carry traffic, admission at its reset state: no frame to another
+# port lost, the slow port's excess dropped by admission and counted
+# (MEASURE slow_port_admission_drops, slow_port_lost_to_other_ports).
+top_ARGS_slow_port := $(TOP_COMMON_ARGS) +test=slow_port +seed=131
 $(foreach c,edge lab,$(foreach r,$(top_RUNS), \
   $(eval top_ARGS_$(r)_$(c) := +verilator+coverage+file+$(BUILD)/test/top_$(c)/$(r).dat)))
 
