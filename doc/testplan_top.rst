@@ -757,8 +757,61 @@ about 1 ms of Edge-switch time (20,000 frames of 64 to 200 bytes on one 25 Gb/s 
 stays. No run was shortened in this release (warm-up, idle phases and the coverage data of
 every run are as before); ``dwrr`` does not fit a ten-minute suite.
 
-Watermarks, histograms, tracer copies and capture joins (this revision)
------------------------------------------------------------------------
+Admission at its reset state, egress queues from the dequeues, ``route_change`` (this revision)
+-----------------------------------------------------------------------------------------------
+
+This revision turns the buffer manager's dynamic per-queue thresholds on out of reset (alpha
+1, a reserve of one cell per queue; the buffer manager chapter, "Enqueue stage and admission"),
+makes the scoreboard take the queue of every received frame from its dequeue, and reconciles
+``route_change``'s drops. Single runs (``dv/run_test.sh`` with the plusargs of
+``dv/tb/top/tb.mk``) from builds of the tree of 18:53 UTC (Lab-min) and 19:00 UTC
+(Edge-switch), on a shared machine under a load of 18 to 50 on 8 cores:
+
+* ``slow_port``, Lab-min: pass. 640 frames offered, 208 frames to port 2 lost, each a
+  ``DROP_ADMISSION`` charged to port 2's queue 0 (``MEASURE slow_port_admission_drops = 208
+  frames``), ``MEASURE slow_port_lost_to_other_ports = 0 frames``, no exhaustion, ingress
+  overflow or descriptor drop; port 2 transmitted 32 frames while congested and after; the
+  lowest free-cell count read was 66 and the lowest shared pool 47 of 256 cells (28 reads);
+  every cell free at quiescence.
+* ``slow_port``, Edge-switch: pass. 1,280 frames, 207 admission drops, all on port 2's queue
+  0 (``MEASURE slow_port_admission_drops = 207 frames``, ``slow_port_lost_to_other_ports = 0
+  frames``); lowest free cells 8,142 and lowest shared pool 8,070 of 16,384 (17 reads): the
+  congested queue stopped at about half of the shared pool, as alpha 1 sets it; 214 s of CPU.
+* ``route_change``, Lab-min (seed 47): pass. 12 commits, 806 of 14,702 deferred decisions
+  changed by a commit; 604 ``DROP_ADMISSION`` (queue 0 of port 0: 84, the CPU port's queue 0:
+  520), no ingress overflow (the earlier revision's run, thresholds off: 978 ingress overflows
+  and 4,169 exhaustion drops); 615 frames lost whole (604 unicast, each one of those drops;
+  11 replicated) and 737 copies lost, matching the replicator's queue drop counts of their
+  queues (16 and 743); every counter equal, every cell free.
+* ``route_change``, Edge-switch (seed 47): pass (it was a known failure with 9,298
+  ``DROP_BUF_EXHAUSTED`` drops). 12 commits, 2,093 of 38,654 deferred decisions changed by a
+  commit, drained within the bound after every commit; 6,359 ``DROP_ADMISSION``, no other
+  untimed drop; 6,359 unicast frames lost, each charged to its queue (port 3 queue 0: 1,647,
+  port 4 queue 3: 3,251, the CPU port's queue 0: 1,461); 1,209 replicated frames lost whole
+  and 2,508 copies lost, each copy a replicator queue drop of its queue (port 2 queue 0:
+  1,279 = 1,209 + 70, the CPU port's queue 0: 3,647 = 1,209 + 2,438); every receive counter
+  equal; 16,384 of 16,384 cells free at quiescence; 641 s of CPU.
+* The scoreboard took every received frame by the queue of its dequeue: 432 (Lab-min
+  ``slow_port``), 13,463 (Lab-min ``route_change``), 1,073 and 30,336 (Edge-switch) frames,
+  none without a noted dequeue.
+* ``mc_random_mircpu``, Lab-min, on the build of 18:53: fail, two counter mismatches (the
+  switch's ``DROP_TX_DISABLED`` count one above the model's, the enqueue count of port 1's
+  queue 3 one above it): a replicated frame whose copies were all lost to admission at the
+  replicator (possible only with the thresholds on) had its copy to port 1, whose transmit
+  was disabled, enqueued and dropped at the dispatcher, which the model did not count for a
+  frame lost whole. The model now allows such copies (``enq_plus``, ``txd_plus`` in its
+  counters); the rerun is in the suite below.
+* ``make test TB=bmqm`` (both configurations): 19 passed, 13 failed: ``adm``, ``exhaust``,
+  ``exhaust_mc``, ``random``, ``reserve`` on both, ``errors_mc``, ``mcast``, ``reset_mc`` on
+  Lab-min. Every failure reports an enqueue-stage outcome ``DROP_ADMISSION`` where the
+  bench's model predicts admission (``adm``: ``TBL_BM_ADM`` differs from its model): the
+  bench's model and its ``adm`` test take the earlier reset state (thresholds off). That bench
+  (its own test plan) needs its model to start from the new reset state, or its setup to turn
+  the thresholds off; not done in this revision, so those 13 runs fail.
+  ``make test TB=sch`` (both configurations): 22 passed, 0 failed.
+
+Watermarks, histograms, tracer copies and capture joins (earlier revision)
+--------------------------------------------------------------------------
 
 Runs of ``obs_exact``, ``trace_copies`` and ``cap_join`` (single runs, ``make
 BUILD=... build/.../test/top_<cfg>/<run>.result``) on the tree of 16:08 UTC (this
@@ -806,8 +859,8 @@ buffer but the buffer manager before its change; a machine under a load of 10 to
   builds of 15:19 (buffer manager before its change, model before the exact-match index
   change and the ambiguity rule).
 
-Scheduler targets, ``route_change`` and the suite's duration (this revision)
-----------------------------------------------------------------------------
+Scheduler targets, ``route_change`` and the suite's duration (earlier revision)
+-------------------------------------------------------------------------------
 
 Single runs, started one by one from builds of the tree of 09:18 to 10:44 UTC (``make
 BUILD=... build/.../test/top_<cfg>/Vita_tb_top``, then ``dv/run_test.sh`` with the plusargs of
