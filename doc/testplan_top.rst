@@ -658,6 +658,9 @@ congested queues of one port without a port limit (which together may hold up to
 ``k/(k+1)`` of the shared pool) are not run at the top level. ``check_losses`` (losses per
 queue and per source port against the counters) runs in ``route_change`` and ``slow_port``
 only; the other lossy runs reconcile the totals.
+The scoreboard takes a frame's dequeue note only for a frame it checks: an aborted frame that
+it tolerates in a reset window leaves its note, so a later copy of the same frame to the same
+port (two queues) would be given that note's queue (found by reasoning, not met in a run).
 
 Results of the last run
 -----------------------
@@ -808,6 +811,28 @@ makes the scoreboard take the queue of every received frame from its dequeue, an
   bench's model and its ``adm`` test take the earlier reset state (thresholds off). That bench
   (its own test plan) needs its model to start from the new reset state, or its setup to turn
   the thresholds off; not done in this revision, so those 13 runs fail.
+
+The whole top-level suite, ``make test TB=top JOBS=3`` (both configurations, one make), on
+the tree of 19:46 UTC (the builds of 19:44, Lab-min, and 20:24, Edge-switch), under a load of
+40 to 60 on 8 cores; started at 19:47 UTC:
+
+* Lab-min: all 28 runs passed (``model_parse`` to ``cap_join``, ``slow_port``, ``incast``,
+  ``dwrr``). Among them ``mc_random_mircpu`` (the Lab-min failure above, now with the model's
+  allowance), ``route_change`` and ``slow_port`` with the figures above, ``interrupts`` (its
+  exhaustion phase with the thresholds off: 13 ``DROP_BUF_EXHAUSTED``), ``buffer_exhaust``
+  (``MEASURE buffer_exhaust_drops = 8 frames``), ``incast`` (``MEASURE
+  incast_port0_idle_cycles = 0 tx_cycles``, ``incast_lost_to_other_ports = 0 frames``, 153
+  admission drops at port 0, no ingress overflow), ``dwrr`` (``MEASURE dwrr_max_share_error =
+  10 basis_points``; target at most 200).
+* Edge-switch: its runs started after the Lab-min runs (the order of ``make -j``, the build
+  ending at 20:24); when this section was written (21:10 UTC) none had a verdict in the suite.
+  From the same build, run beside the suite with the same plusargs (``dv/run_test.sh``, no
+  coverage file): ``line_rate`` pass (``MEASURE line_rate_zero_drops = 0 frames``, 20,000
+  frames), ``mc_target`` pass (``mc_target_ingress_drops = 0 frames``, ``mc_target_copies_lost
+  = 0 copies``, 16,000 copies delivered), ``buffer_exhaust`` pass (``buffer_exhaust_drops =
+  65 frames``, 113 frames delivered after the release). ``slow_port`` and ``route_change``
+  passed on the build of 19:00 (figures above). The Edge-switch ``incast`` and ``dwrr`` of the
+  suite were still running; the other Edge-switch runs had not started: no verdict, no pass.
   ``make test TB=sch`` (both configurations): 22 passed, 0 failed.
 
 Watermarks, histograms, tracer copies and capture joins (earlier revision)
