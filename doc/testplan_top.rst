@@ -825,14 +825,20 @@ the tree of 19:46 UTC (the builds of 19:44, Lab-min, and 20:24, Edge-switch), un
   admission drops at port 0, no ingress overflow), ``dwrr`` (``MEASURE dwrr_max_share_error =
   10 basis_points``; target at most 200).
 * Edge-switch: its runs started after the Lab-min runs (the order of ``make -j``, the build
-  ending at 20:24); when this section was written (21:10 UTC) none had a verdict in the suite.
+  ending at 20:24); when the first form of this section was written (21:10 UTC) none had a verdict in the suite.
   From the same build, run beside the suite with the same plusargs (``dv/run_test.sh``, no
   coverage file): ``line_rate`` pass (``MEASURE line_rate_zero_drops = 0 frames``, 20,000
   frames), ``mc_target`` pass (``mc_target_ingress_drops = 0 frames``, ``mc_target_copies_lost
   = 0 copies``, 16,000 copies delivered), ``buffer_exhaust`` pass (``buffer_exhaust_drops =
   65 frames``, 113 frames delivered after the release). ``slow_port`` and ``route_change``
-  passed on the build of 19:00 (figures above). The Edge-switch ``incast`` and ``dwrr`` of the
-  suite were still running; the other Edge-switch runs had not started: no verdict, no pass.
+  passed on the build of 19:00 (figures above); ``incast`` passed beside the suite on the
+  build of 20:24 (``incast_port0_idle_cycles = 0 tx_cycles``, ``incast_lost_to_other_ports =
+  0 frames``, 547 admission drops at port 0 under its port limit). Edge-switch runs of the
+  suite with a verdict by 21:35 UTC, 8 of 32, all passed: ``line_rate``, ``line_rate_25g``
+  (``MEASURE line_rate_25g_drops = 0 frames``), ``random_unicast``, ``reset_traffic``,
+  ``buffer_exhaust``, ``dwrr`` (``MEASURE dwrr_max_share_error = 16 basis_points``; per queue
+  2, 2, 7, 6, 2, 16, 4, 2), ``model_parse``, ``idle_latency`` (36, 19, 36, 19 cycles). The other
+  24 Edge-switch runs of the suite had no verdict then: not finished, no pass.
   ``make test TB=sch`` (both configurations): 22 passed, 0 failed.
 
 Watermarks, histograms, tracer copies and capture joins (earlier revision)
