@@ -17,7 +17,8 @@ is registered in ``dv/tb/top/tb.mk``:
 * the same testbench, Edge-switch only (the performance targets): ``line_rate``,
   ``line_rate_25g``, ``parser_burst``, ``mc_target``;
 * the same testbench, both configurations, the scheduler's targets: ``incast``, ``dwrr``
-  (Lab-min with an offered load chosen from its configuration, see below).
+  (Lab-min with an offered load chosen from its configuration, see below);
+* the same testbench, both configurations, admission at its reset state: ``slow_port``.
 
 Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run
 starts from random initial state (built with ``--x-assign unique --x-initial unique``, run
@@ -72,7 +73,10 @@ Tests
        error, also in the tolerant windows); the last phase passes the scoreboard and the
        counter check on its own (the sweep cleared the counters)
    * - ``buffer_exhaust``
-     - every egress port paused (held); every MAC port sends frames of the largest size
+     - admission thresholds off on every queue (``ALPHA`` 0, ``RESERVE`` 0, read back against
+       the model; at the reset state each queue's excess would be dropped by admission before
+       the buffer is full); every egress port paused (held); every MAC port sends frames of
+       the largest size
        (2,048 / 9,216 bytes) to random other ports, about 1.5 buffers' worth plus eight
        frames (Lab-min 20 frames for 256 cells, Edge-switch 178 for 16,384 cells); then the
        pauses are released
@@ -191,9 +195,15 @@ Tests
      - old or new route set per frame, never a mix (either-way within one cycle of the
        commit); every commit taken by the model; at least one decision changed by a commit;
        drained within 50 status reads; no row or frame left in any source's ingress FIFO at
-       quiescence (``TBL_ING_PORT``); counters (strict on the Edge-switch). Prints for
-       information the parser input's cycles with a word taken, held back and without the
-       buffer manager's ready while the traffic ran (per 10,000 cycles with ``+profile``)
+       quiescence (``TBL_ING_PORT``); no cell leaked. The load offers some ports more than
+       they transmit (Edge-switch: ports 2 to 4 and the CPU port), so admission (its reset
+       state) drops their excess, and on Lab-min ingress overflow takes frames too: counters
+       reconciled as in the random runs, and per queue and source port (``check_losses``: each
+       queue's drop counter against the unicast frames lost to it, the replicator's queue
+       drops against the copies lost there, each receive counter against the frames lost from
+       that port), the untimed drops printed by reason and by queue. Prints for information
+       the parser input's cycles with a word taken, held back and without the buffer
+       manager's ready while the traffic ran (per 10,000 cycles with ``+profile``)
    * - ``mc_random``
      - flood groups, the group of ``MAC_GROUP`` (random members, no exclusion), mixed egress
        tagging, ingress and egress mirror ports, a random mirror destination, entries with the
@@ -351,6 +361,24 @@ Tests
        queues hold a packet, from its first beat to the end of the ingress traffic) asserted
        0; ``MEASURE incast_lost_to_other_ports`` asserted 0; frames to port 0 reconciled with
        the admission drops
+   * - ``slow_port``
+     - admission at its reset state (read back against the model first: every queue alpha 1
+       and a reserve of one cell, no port limit, the reserve sum); bridging, every frame in
+       queue 0. Port 2's MAC takes 20 % of the beats and pauses often, half the pauses 3,000
+       cycles long; every other MAC port sends 160 frames, every second one (1,500 bytes) to
+       port 2 and the others (64 to 1,500 bytes) to random other ports that are not port 2;
+       port 2 sends 160 to the others. Edge-switch: every port at line rate with the 25GbE
+       spacing; Lab-min: every port at about 3/5 of line rate (within what its core
+       carries). About two thirds of a source's bytes go to port 2, so it is offered about 4.6
+       (Lab-min 1.2) ports' worth of line rate and takes less than a fifth of one. Then port 2
+       takes every beat and the switch drains
+     - frames not to port 2 never lost (``MEASURE slow_port_lost_to_other_ports`` asserted 0),
+       in order, byte for byte; frames to port 2 lost only to admission: no
+       ``DROP_BUF_EXHAUSTED``, ``DROP_ING_OVERFLOW`` or ``DROP_NO_DESCRIPTOR`` counted, at
+       least one ``DROP_ADMISSION`` (``MEASURE slow_port_admission_drops``) and exactly as many
+       as frames lost, port 2's queue 0 drop counter equal to them and every other queue's 0;
+       every counter against the model, ``check_losses``; no cell leaked. The lowest free and
+       shared free cell counts read while the traffic runs printed for information
    * - ``dwrr``
      - Edge-switch: port 1's eight queues in the DWRR group, weights 1, 2, 3, 5, 7, 9, 11, 13
        (quantum weight x 256 bytes), each queue limited to 400 cells by admission. Lab-min:
@@ -624,6 +652,15 @@ runs it on the Edge-switch too). Counters over a reset window are not compared
 than the integration chapter's minimum is not applied. The older runs (``random_unicast``,
 ``reset_traffic``, ``table_writes``, ``interrupts``, ``reset_domains``, ``buffer_exhaust``)
 do not read the replicator's and the exact-match engine's counter tables.
+Admission at its reset state (alpha 1, a reserve of one cell) is run with one congested queue
+of one port (``slow_port``, ``route_change``, ``incast``'s port 0 with its port limit); several
+congested queues of one port without a port limit (which together may hold up to
+``k/(k+1)`` of the shared pool) are not run at the top level. ``check_losses`` (losses per
+queue and per source port against the counters) runs in ``route_change`` and ``slow_port``
+only; the other lossy runs reconcile the totals.
+The scoreboard takes a frame's dequeue note only for a frame it checks: an aborted frame that
+it tolerates in a reset window leaves its note, so a later copy of the same frame to the same
+port (two queues) would be given that note's queue (found by reasoning, not met in a run).
 
 Results of the last run
 -----------------------
@@ -723,8 +760,89 @@ about 1 ms of Edge-switch time (20,000 frames of 64 to 200 bytes on one 25 Gb/s 
 stays. No run was shortened in this release (warm-up, idle phases and the coverage data of
 every run are as before); ``dwrr`` does not fit a ten-minute suite.
 
-Watermarks, histograms, tracer copies and capture joins (this revision)
------------------------------------------------------------------------
+Admission at its reset state, egress queues from the dequeues, ``route_change`` (this revision)
+-----------------------------------------------------------------------------------------------
+
+This revision turns the buffer manager's dynamic per-queue thresholds on out of reset (alpha
+1, a reserve of one cell per queue; the buffer manager chapter, "Enqueue stage and admission"),
+makes the scoreboard take the queue of every received frame from its dequeue, and reconciles
+``route_change``'s drops. Single runs (``dv/run_test.sh`` with the plusargs of
+``dv/tb/top/tb.mk``) from builds of the tree of 18:53 UTC (Lab-min) and 19:00 UTC
+(Edge-switch), on a shared machine under a load of 18 to 50 on 8 cores:
+
+* ``slow_port``, Lab-min: pass. 640 frames offered, 208 frames to port 2 lost, each a
+  ``DROP_ADMISSION`` charged to port 2's queue 0 (``MEASURE slow_port_admission_drops = 208
+  frames``), ``MEASURE slow_port_lost_to_other_ports = 0 frames``, no exhaustion, ingress
+  overflow or descriptor drop; port 2 transmitted 32 frames while congested and after; the
+  lowest free-cell count read was 66 and the lowest shared pool 47 of 256 cells (28 reads);
+  every cell free at quiescence.
+* ``slow_port``, Edge-switch: pass. 1,280 frames, 207 admission drops, all on port 2's queue
+  0 (``MEASURE slow_port_admission_drops = 207 frames``, ``slow_port_lost_to_other_ports = 0
+  frames``); lowest free cells 8,142 and lowest shared pool 8,070 of 16,384 (17 reads): the
+  congested queue stopped at about half of the shared pool, as alpha 1 sets it; 214 s of CPU.
+* ``route_change``, Lab-min (seed 47): pass. 12 commits, 806 of 14,702 deferred decisions
+  changed by a commit; 604 ``DROP_ADMISSION`` (queue 0 of port 0: 84, the CPU port's queue 0:
+  520), no ingress overflow (the earlier revision's run, thresholds off: 978 ingress overflows
+  and 4,169 exhaustion drops); 615 frames lost whole (604 unicast, each one of those drops;
+  11 replicated) and 737 copies lost, matching the replicator's queue drop counts of their
+  queues (16 and 743); every counter equal, every cell free.
+* ``route_change``, Edge-switch (seed 47): pass (it was a known failure with 9,298
+  ``DROP_BUF_EXHAUSTED`` drops). 12 commits, 2,093 of 38,654 deferred decisions changed by a
+  commit, drained within the bound after every commit; 6,359 ``DROP_ADMISSION``, no other
+  untimed drop; 6,359 unicast frames lost, each charged to its queue (port 3 queue 0: 1,647,
+  port 4 queue 3: 3,251, the CPU port's queue 0: 1,461); 1,209 replicated frames lost whole
+  and 2,508 copies lost, each copy a replicator queue drop of its queue (port 2 queue 0:
+  1,279 = 1,209 + 70, the CPU port's queue 0: 3,647 = 1,209 + 2,438); every receive counter
+  equal; 16,384 of 16,384 cells free at quiescence; 641 s of CPU.
+* The scoreboard took every received frame by the queue of its dequeue: 432 (Lab-min
+  ``slow_port``), 13,463 (Lab-min ``route_change``), 1,073 and 30,336 (Edge-switch) frames,
+  none without a noted dequeue.
+* ``mc_random_mircpu``, Lab-min, on the build of 18:53: fail, two counter mismatches (the
+  switch's ``DROP_TX_DISABLED`` count one above the model's, the enqueue count of port 1's
+  queue 3 one above it): a replicated frame whose copies were all lost to admission at the
+  replicator (possible only with the thresholds on) had its copy to port 1, whose transmit
+  was disabled, enqueued and dropped at the dispatcher, which the model did not count for a
+  frame lost whole. The model now allows such copies (``enq_plus``, ``txd_plus`` in its
+  counters); the rerun is in the suite below.
+* ``make test TB=bmqm`` (both configurations): 19 passed, 13 failed: ``adm``, ``exhaust``,
+  ``exhaust_mc``, ``random``, ``reserve`` on both, ``errors_mc``, ``mcast``, ``reset_mc`` on
+  Lab-min. Every failure reports an enqueue-stage outcome ``DROP_ADMISSION`` where the
+  bench's model predicts admission (``adm``: ``TBL_BM_ADM`` differs from its model): the
+  bench's model and its ``adm`` test take the earlier reset state (thresholds off). That bench
+  (its own test plan) needs its model to start from the new reset state, or its setup to turn
+  the thresholds off; not done in this revision, so those 13 runs fail.
+
+The whole top-level suite, ``make test TB=top JOBS=3`` (both configurations, one make), on
+the tree of 19:46 UTC (the builds of 19:44, Lab-min, and 20:24, Edge-switch), under a load of
+40 to 60 on 8 cores; started at 19:47 UTC:
+
+* Lab-min: all 28 runs passed (``model_parse`` to ``cap_join``, ``slow_port``, ``incast``,
+  ``dwrr``). Among them ``mc_random_mircpu`` (the Lab-min failure above, now with the model's
+  allowance), ``route_change`` and ``slow_port`` with the figures above, ``interrupts`` (its
+  exhaustion phase with the thresholds off: 13 ``DROP_BUF_EXHAUSTED``), ``buffer_exhaust``
+  (``MEASURE buffer_exhaust_drops = 8 frames``), ``incast`` (``MEASURE
+  incast_port0_idle_cycles = 0 tx_cycles``, ``incast_lost_to_other_ports = 0 frames``, 153
+  admission drops at port 0, no ingress overflow), ``dwrr`` (``MEASURE dwrr_max_share_error =
+  10 basis_points``; target at most 200).
+* Edge-switch: its runs started after the Lab-min runs (the order of ``make -j``, the build
+  ending at 20:24); when the first form of this section was written (21:10 UTC) none had a verdict in the suite.
+  From the same build, run beside the suite with the same plusargs (``dv/run_test.sh``, no
+  coverage file): ``line_rate`` pass (``MEASURE line_rate_zero_drops = 0 frames``, 20,000
+  frames), ``mc_target`` pass (``mc_target_ingress_drops = 0 frames``, ``mc_target_copies_lost
+  = 0 copies``, 16,000 copies delivered), ``buffer_exhaust`` pass (``buffer_exhaust_drops =
+  65 frames``, 113 frames delivered after the release). ``slow_port`` and ``route_change``
+  passed on the build of 19:00 (figures above); ``incast`` passed beside the suite on the
+  build of 20:24 (``incast_port0_idle_cycles = 0 tx_cycles``, ``incast_lost_to_other_ports =
+  0 frames``, 547 admission drops at port 0 under its port limit). Edge-switch runs of the
+  suite with a verdict by 21:35 UTC, 8 of 32, all passed: ``line_rate``, ``line_rate_25g``
+  (``MEASURE line_rate_25g_drops = 0 frames``), ``random_unicast``, ``reset_traffic``,
+  ``buffer_exhaust``, ``dwrr`` (``MEASURE dwrr_max_share_error = 16 basis_points``; per queue
+  2, 2, 7, 6, 2, 16, 4, 2), ``model_parse``, ``idle_latency`` (36, 19, 36, 19 cycles). The other
+  24 Edge-switch runs of the suite had no verdict then: not finished, no pass.
+  ``make test TB=sch`` (both configurations): 22 passed, 0 failed.
+
+Watermarks, histograms, tracer copies and capture joins (earlier revision)
+--------------------------------------------------------------------------
 
 Runs of ``obs_exact``, ``trace_copies`` and ``cap_join`` (single runs, ``make
 BUILD=... build/.../test/top_<cfg>/<run>.result``) on the tree of 16:08 UTC (this
@@ -772,8 +890,8 @@ buffer but the buffer manager before its change; a machine under a load of 10 to
   builds of 15:19 (buffer manager before its change, model before the exact-match index
   change and the ambiguity rule).
 
-Scheduler targets, ``route_change`` and the suite's duration (this revision)
-----------------------------------------------------------------------------
+Scheduler targets, ``route_change`` and the suite's duration (earlier revision)
+-------------------------------------------------------------------------------
 
 Single runs, started one by one from builds of the tree of 09:18 to 10:44 UTC (``make
 BUILD=... build/.../test/top_<cfg>/Vita_tb_top``, then ``dv/run_test.sh`` with the plusargs of
