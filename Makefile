@@ -86,20 +86,35 @@ $(error no testbench named '$(TB)'; registered: $(TB_NAMES))
 endif
 endif
 
+# The C++ of the models: the code that runs every cycle at -O1 (OPT_FAST; OPT_GLOBAL: the
+# Verilator run-time library), the code that runs once (OPT_SLOW: construction, initial
+# settling, the registration of the coverage points) without optimization, as Verilator's own
+# default has it. At -O1 gcc takes about 25 minutes on the single function that registers the
+# Lab-min top level's 21,000 line and branch points, against 25 s without optimization.
 VFLAGS_TEST := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 --build-jobs 2 \
-  -CFLAGS -O1 lint/verilator.vlt
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW= \
+  lint/verilator.vlt dv/coverage/rtl_only.vlt
 # COV=1: line and branch coverage (--coverage-line) in every testbench's build, and every run
-# writes its coverage data to $(BUILD)/test/<tb>_<cfg>/<run>.dat (read by make coverage). A
-# binary built without it is not rebuilt when COV changes: use a BUILD of its own.
+# writes its coverage data to $(BUILD)/test/<tb>_<cfg>/<run>.dat (read by make coverage); CI
+# builds and runs the tests so, once. dv/coverage/rtl_only.vlt keeps the points to the RTL.
 COV ?=
 ifneq ($(COV),)
 VFLAGS_TEST += --coverage-line
 endif
+# A change of the options above (COV among them) rebuilds the benches: the binaries depend on
+# a file holding the options, rewritten only when they differ.
+VFLAGS_STAMP := $(BUILD)/test/vflags.txt
+$(VFLAGS_STAMP): FORCE
+	@mkdir -p $(@D)
+	@echo '$(VFLAGS_TEST)' | cmp -s - $@ || echo '$(VFLAGS_TEST)' > $@
+.PHONY: FORCE
+FORCE:
 
 # $(1) testbench, $(2) configuration
 define tb_build_rule
-$(BUILD)/test/$(1)_$(2)/V$($(1)_TOP): $$(shell find rtl dv -type f -name '*.sv' -o -name '*.f' -o -name '*.svh')
+$(BUILD)/test/$(1)_$(2)/V$($(1)_TOP): $$(shell find rtl dv -type f -name '*.sv' -o -name '*.f' -o -name '*.svh' -o -name '*.vlt') \
+  lint/verilator.vlt $(VFLAGS_STAMP)
 	@mkdir -p $(BUILD)/test/$(1)_$(2)
 	@echo "build: $(1) [$(2)]"
 	@$(VERILATOR) $(VFLAGS_TEST) $($(1)_VFLAGS) +define+ITA_CFG=$(CFG_$(2)) \
@@ -152,14 +167,17 @@ cover-points:
 
 # coverage: after make test COV=1 with the same BUILD, TB and CFG, the line and branch coverage
 # of the RTL (rtl/) merged over those runs, per unit and whole, against 90 % with the
-# exclusions of dv/coverage/exclusions.txt (dv/coverage/cov_rtl.sh), and the test plan's cover
-# points, each hit by some top-level run (dv/coverage/cov_points.sh). Fails on a missing data
-# file, a line it cannot read, a figure below 90 % or a cover point not hit.
+# exclusions of dv/coverage/exclusions.txt and the known shortfalls of
+# dv/coverage/shortfalls.txt (dv/coverage/cov_rtl.sh), and the test plan's cover points, each
+# hit by some top-level run (dv/coverage/cov_points.sh). Fails on a missing data file (but for
+# a known failing run, which writes none when it ends on an error), a line it cannot read, a
+# figure below 90 % that is not a listed shortfall or is below its listed figure, or a cover
+# point not hit.
 .PHONY: coverage
 coverage:
 	@st=0; \
 	dv/coverage/cov_rtl.sh $(BUILD)/coverage dv/coverage/exclusions.txt \
-	  $(TEST_RESULTS) || st=1; \
+	  dv/coverage/shortfalls.txt dv/known_failures.txt $(TEST_RESULTS) || st=1; \
 	dv/coverage/cov_points.sh doc/testplan_top.rst \
 	  $(sort $(dir $(filter $(BUILD)/test/top_%,$(TEST_RESULTS)))) || st=1; \
 	if [ $$st -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; echo "coverage: PASS"

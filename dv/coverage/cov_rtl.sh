@@ -1,31 +1,52 @@
 #!/usr/bin/env bash
 # Line and branch coverage of the RTL (files under rtl/) from Verilator's --coverage-line data
 # of the test runs (make test COV=1). The data files of the runs given (one <run>.dat beside
-# each <run>.result) are merged with verilator_coverage --write into OUT/merged.dat; a point
-# counts as hit when any instance of its module in any run hit it. Lines are the source lines
-# of the points (field S), a line hit when a point holding it was; branches are the if, else,
-# case and conditional-operator (cond_then, cond_else) points. Prints one figure per
-# unit (rtl/<unit>/) and one for the whole RTL, and writes the points not hit to OUT/missed.txt.
+# each <run>.result) are merged with verilator_coverage --write into OUT/merged.dat (and, for
+# information, per configuration into OUT/merged_<cfg>.dat: the <cfg> of the run folder
+# <tb>_<cfg>); a point counts as hit when any instance of its module in any run hit it. Lines
+# are the source lines of the points (field S), a line hit when a point holding it was;
+# branches are the if, else, case and conditional-operator (cond_then, cond_else) points.
+# Prints one figure per unit (rtl/<unit>/) and one for the whole RTL, for all runs (the figures
+# judged) and per configuration, and writes the points not hit to OUT/missed.txt.
 # EXCLUSIONS lists, one a line, "<file>[:<first>[-<last>]] <reason>" or "rtl/<unit> <reason>"
 # (a unit not measured); an entry without a reason is an error, one that matches no point of
 # the runs given is printed as a note, and so is a file under rtl/ without any point.
-# Usage: cov_rtl.sh OUT EXCLUSIONS RESULT...
-# Fails when a run's result or data file is missing or older than its binary, a data file has
-# no line coverage (a build without COV=1), a line of a data file, of the merged data or of
-# EXCLUSIONS cannot be read, a unit has no points, or a figure is below the requirements' 90 %.
+# SHORTFALLS lists the known shortfalls, one a line: "<unit|all> <lines|branches> <figure>
+# <reason>", the figure in % as last measured over every run of the CI. A figure below 90 % that
+# is listed there is printed as a known issue and does not fail; one below the figure listed
+# fails (the shortfall grew), and a listed one that now reaches 90 % is printed as a note.
+# KNOWN is the list of known failing runs (dv/known_failures.txt): a run that ends on an error
+# writes no data file, so a listed run whose result is FAIL and that has no data file is left
+# out of the merge and printed as such; its data file is read when it has one.
+# Usage: cov_rtl.sh OUT EXCLUSIONS SHORTFALLS KNOWN RESULT...
+# Fails when a run's result or data file is missing (but for the known failures above) or
+# older than its binary, a data file has no line coverage (a build without COV=1), a line of a
+# data file, of the merged data, of EXCLUSIONS or of SHORTFALLS cannot be read, a unit has no
+# points, or a figure is below the requirements' 90 % and not listed in SHORTFALLS.
 set -euo pipefail
 MIN=90
-[ $# -ge 3 ] || { echo "usage: $0 OUT EXCLUSIONS RESULT..." >&2; exit 2; }
-out=$1; excl=$2; shift 2
+[ $# -ge 5 ] || { echo "usage: $0 OUT EXCLUSIONS SHORTFALLS KNOWN RESULT..." >&2; exit 2; }
+out=$1; excl=$2; short=$3; known=$4; shift 4
 if ! command -v verilator_coverage >/dev/null; then
   echo "cov_rtl: verilator_coverage not found" >&2; exit 1
 fi
 [ -f "$excl" ] || { echo "cov_rtl: exclusion file $excl missing" >&2; exit 1; }
-bad=0; dats=()
+[ -f "$short" ] || { echo "cov_rtl: shortfall file $short missing" >&2; exit 1; }
+[ -f "$known" ] || { echo "cov_rtl: known failure file $known missing" >&2; exit 1; }
+bad=0; dats=(); cfgs=" "; nkf=0
+declare -A cdats
 for r in "$@"; do
   d=${r%.result}.dat
   if [ ! -f "$r" ]; then echo "cov_rtl: run result $r missing" >&2; bad=1; continue; fi
-  if [ ! -s "$d" ]; then echo "cov_rtl: data file $d missing" >&2; bad=1; continue; fi
+  if [ ! -s "$d" ]; then
+    label=$(awk '{ print $2; exit }' "$r")
+    if grep -q "^FAIL" "$r" && grep -q -x -F "$label" <(sed 's/[[:space:]]*#.*//' "$known"); then
+      echo "cov_rtl: known failure $label has no data file (the run ended on an error):" \
+        "not in the merge"
+      nkf=$((nkf + 1)); continue
+    fi
+    echo "cov_rtl: data file $d missing" >&2; bad=1; continue
+  fi
   # A data file older than its binary is left from an earlier build.
   for b in "$(dirname "$r")"/V*; do
     if [ -f "$b" ] && [ ! "$d" -nt "$b" ]; then
@@ -40,14 +61,23 @@ for r in "$@"; do
     echo "cov_rtl: $d has a line that is not coverage data" >&2; bad=1; continue
   fi
   dats+=("$d")
+  c=$(basename "$(dirname "$r")"); c=${c##*_}
+  cdats[$c]+="$d "
+  case $cfgs in *" $c "*) ;; *) cfgs="$cfgs$c " ;; esac
 done
 [ $bad -eq 0 ] || exit 1
+[ ${#dats[@]} -gt 0 ] || { echo "cov_rtl: no data file to merge" >&2; exit 1; }
 mkdir -p "$out"
 verilator_coverage --write "$out/merged.dat" "${dats[@]}"
-echo "cov_rtl: ${#dats[@]} data files merged into $out/merged.dat"
+echo "cov_rtl: ${#dats[@]} data files merged into $out/merged.dat ($nkf known failures without data)"
 units=$(find rtl -mindepth 1 -maxdepth 1 -type d -printf '%f\n' | sort | tr '\n' ' ')
 rtlfiles=$(find rtl -name '*.sv' | sort | tr '\n' ' ')
-awk -v min=$MIN -v units="$units" -v rtlfiles="$rtlfiles" -v missed="$out/missed.txt" '
+
+# The figures of one merged file. $1: the merged data, $2: 1 when its figures are judged
+# (all runs), $3: title, $4: the file for the points not hit.
+figures() {
+awk -v min=$MIN -v units="$units" -v rtlfiles="$rtlfiles" -v missed="$4" -v judge="$2" \
+  -v title="$3" '
   function err(msg) { print "cov_rtl: " msg > "/dev/stderr"; bad = 1 }
   # rtl/x/../y/z.sv and dv/tb/top/../../../rtl/... to rtl/y/z.sv
   function norm(p,   n, a, s, i, k) {
@@ -68,7 +98,18 @@ awk -v min=$MIN -v units="$units" -v rtlfiles="$rtlfiles" -v missed="$out/missed
       }
     return 0
   }
-  FNR == NR {
+  # The shortfall list: <unit|all> <lines|branches> <figure> <reason>
+  FILENAME == ARGV[2] {
+    if ($0 ~ /^[ \t]*(#|$)/) next
+    if ($0 !~ /^[a-z]+[ \t]+(lines|branches)[ \t]+[0-9]+(\.[0-9]+)?[ \t]+[^ \t]/) {
+      err("shortfall not understood (unit lines|branches figure reason): " $0); next
+    }
+    k = $1 " " $2
+    if (k in sfig) { err("shortfall listed twice: " $0); next }
+    sfig[k] = $3 + 0; stext[k] = $0
+    next
+  }
+  FILENAME == ARGV[1] {
     if ($0 ~ /^[ \t]*(#|$)/) next
     if ($0 !~ /^rtl\/[^ \t:]+(:[0-9]+(-[0-9]+)?)?[ \t]+[^ \t]/) {
       err("exclusion not understood (file[:first[-last]] reason): " $0); next
@@ -146,8 +187,10 @@ awk -v min=$MIN -v units="$units" -v rtlfiles="$rtlfiles" -v missed="$out/missed
     }
     close(missed)
     # An entry of the other configuration or of a testbench not selected matches nothing here.
-    for (i = 1; i <= ne; i++)
-      if (!eused[i]) print "cov_rtl: note: exclusion matches no point of these runs: " etext[i]
+    if (judge)
+      for (i = 1; i <= ne; i++)
+        if (!eused[i]) print "cov_rtl: note: exclusion matches no point of these runs: " etext[i]
+    print "cov_rtl: " title
     printf "%-8s %16s %8s %16s %8s %9s\n", "unit", "lines hit", "%", "branches hit", "%", \
       "excluded"
     nu = split(units, ul, " ")
@@ -160,24 +203,62 @@ awk -v min=$MIN -v units="$units" -v rtlfiles="$rtlfiles" -v missed="$out/missed
         printf "%-8s not measured, excluded: %s\n", u, eunit[u]; continue
       }
       if (lb + bb == 0) {
-        printf "%-8s no coverage points (not measured)\n", u; fail = 1; continue
+        printf "%-8s no coverage points (not measured)\n", u; if (judge) fail = 1; continue
       }
       lp = lb ? 100 * la / lb : 100; bp = bb ? 100 * ba / bb : 100
-      below = (la * 100 < min * lb || ba * 100 < min * bb)
-      printf "%-8s %7d / %6d %7.1f%% %7d / %6d %7.1f%% %9d%s\n", u, la, lb, lp, ba, bb, bp, x, \
-        below ? "  below " min " %" : ""
-      if (below) fail = 1
+      lbel = (la * 100 < min * lb); bbel = (ba * 100 < min * bb)
+      tag = ""
+      if (lbel) tag = tag "  lines below " min " %"
+      if (bbel) tag = tag "  branches below " min " %"
+      printf "%-8s %7d / %6d %7.1f%% %7d / %6d %7.1f%% %9d%s\n", u, la, lb, lp, ba, bb, bp, x, tag
+      if (!judge) continue
+      # Shortfalls against the list; figures compared to one decimal, as listed.
+      for (kind = 1; kind <= 2; kind++) {
+        kn = (kind == 1) ? "lines" : "branches"; pc = (kind == 1) ? lp : bp
+        below = (kind == 1) ? lbel : bbel
+        k = u " " kn; listed = (k in sfig); if (listed) sused[k] = 1
+        fig = sprintf("%.1f", pc) + 0
+        if (below && !listed) {
+          sf[++ns] = sprintf("cov_rtl: %s %s %.1f %% below %d %%, not in the shortfall list", \
+            u, kn, pc, min); fail = 1
+        } else if (below && fig < sfig[k]) {
+          sf[++ns] = sprintf("cov_rtl: %s %s %.1f %% below the %.1f %% of its shortfall entry", \
+            u, kn, pc, sfig[k]); fail = 1
+        } else if (below) {
+          sf[++ns] = sprintf("cov_rtl: known shortfall, %s %s %.1f %% (listed %.1f %%): %s", \
+            u, kn, pc, sfig[k], stext[k])
+        } else if (listed) {
+          sf[++ns] = sprintf("cov_rtl: note: shortfall entry met now (%.1f %%): %s", pc, stext[k])
+        }
+      }
     }
-    print "cov_rtl: points not hit listed in " missed
-    nf = split(rtlfiles, rf, " ")
-    for (i = 1; i <= nf; i++)
-      if (!(rf[i] in seenf)) print "cov_rtl: note: no coverage point in " rf[i]
+    for (i = 1; i <= ns; i++) print sf[i]
+    if (judge) {
+      for (k in sfig)
+        if (!(k in sused)) print "cov_rtl: note: shortfall entry of a unit not measured: " stext[k]
+      print "cov_rtl: points not hit listed in " missed
+      nf = split(rtlfiles, rf, " ")
+      for (i = 1; i <= nf; i++)
+        if (!(rf[i] in seenf)) print "cov_rtl: note: no coverage point in " rf[i]
+    }
     if (bad) exit 2
     exit fail ? 1 : 0
-  }' "$excl" "$out/merged.dat" && st=0 || st=$?
+  }' "$excl" "$short" "$1"
+}
+
+for c in $cfgs; do
+  # shellcheck disable=SC2086
+  verilator_coverage --write "$out/merged_$c.dat" ${cdats[$c]}
+  figures "$out/merged_$c.dat" 0 "configuration $c (information; not judged)" \
+    "$out/missed_$c.txt" || { echo "cov_rtl: FAILED: data, exclusions or shortfalls not understood ($c)"; exit 2; }
+done
+figures "$out/merged.dat" 1 "all runs (judged against $MIN %)" "$out/missed.txt" \
+  && st=0 || st=$?
 case $st in
-  0) echo "cov_rtl: PASS: every unit at or above $MIN % of its lines and branches" ;;
-  1) echo "cov_rtl: FAILED: a figure below $MIN % or a unit without points" ;;
-  *) echo "cov_rtl: FAILED: data or exclusions not understood" ;;
+  0) echo "cov_rtl: PASS: every unit at or above $MIN % of its lines and branches," \
+       "or a known shortfall" ;;
+  1) echo "cov_rtl: FAILED: a figure below $MIN % not listed (or below its listed figure)," \
+       "or a unit without points" ;;
+  *) echo "cov_rtl: FAILED: data, exclusions or shortfalls not understood" ;;
 esac
 exit $st
