@@ -480,24 +480,40 @@ Line and branch coverage of the RTL
 The requirements ask for 90 % of the RTL's lines and branches, every exclusion with a reason,
 and the test plan's cover points. ``make test COV=1`` builds every testbench with Verilator's
 ``--coverage-line`` and every run writes its data file ``$(BUILD)/test/<tb>_<cfg>/<run>.dat``
-(the top-level and parser benches' covergroup data goes into the same file). ``make coverage``
-with the same ``BUILD``, ``TB`` and ``CFG`` then:
+(the top-level and parser benches' covergroup data goes into the same file). The CI
+(``.ci/run``) builds and runs the suite so, once: the binaries of ``make test COV=1`` are the
+tests of the CI, and coverage costs only the merge that ``make coverage`` does after them. The
+options are kept in ``$(BUILD)/test/vflags.txt``; a change of them (``COV`` among them)
+rebuilds the benches.
 
-* merges the data files of every selected run (every testbench and configuration) with
-  ``verilator_coverage --write`` (``dv/coverage/cov_rtl.sh``) and counts the points of the
-  files under ``rtl/`` only (the testbenches' own code is not counted). A point is hit when
-  any instance of its module in any run hit it. Lines are the source lines of Verilator's
-  line points, a line hit when a point holding it was; branches are its ``if``, ``else``,
-  ``case`` and conditional-operator points. It prints, for each unit (a folder of ``rtl/``)
-  and for the whole RTL, the lines and branches hit and their percentages, and writes the
-  points not hit to ``$(BUILD)/coverage/missed.txt``; a run's data file older than its binary
-  or with a line that is not coverage data is an error, a file under ``rtl/`` without any
-  point a note;
-* fails when a selected run has no result or no data file, when a data file holds no line
-  coverage (a build without ``COV=1``), when a line of the merged data or of the exclusion
-  file cannot be read, when a unit has no coverage point (unless the exclusion file lists the
-  unit's folder, with its reason), or when a unit's or the whole RTL's
-  line or branch figure is below 90 %;
+Only the RTL is instrumented: ``dv/coverage/rtl_only.vlt`` turns line and branch coverage off
+for the files under ``dv/`` (testbenches, environment, model, tests) and on for those under
+``rtl/`` (a top-level bench names the RTL through ``dv/tb/top/../../../rtl/``, which the first
+pattern matches too; the later line wins). Covergroups and cover properties are not affected.
+
+``make coverage`` with the same ``BUILD``, ``TB`` and ``CFG``:
+
+* merges the data files of every selected run with ``verilator_coverage --write``
+  (``dv/coverage/cov_rtl.sh``) into ``$(BUILD)/coverage/merged.dat``, and, for information,
+  those of each configuration into ``merged_<cfg>.dat``, and counts the points of the files
+  under ``rtl/`` only. A point is hit when any instance of its module in any run hit it. Lines
+  are the source lines of Verilator's line points, a line hit when a point holding it was;
+  branches are its ``if``, ``else``, ``case`` and conditional-operator points. It prints, for
+  each unit (a folder of ``rtl/``) and for the whole RTL, the lines and branches hit and their
+  percentages, per configuration and for all runs; the figures of all runs are judged. The
+  points not hit are written to ``$(BUILD)/coverage/missed.txt`` (``missed_<cfg>.txt``);
+* fails when a selected run has no result or no data file, when a data file is older than its
+  binary or holds no line coverage (a build without ``COV=1``), when a line of a data file, of
+  the merged data, of the exclusion file or of the shortfall file cannot be read, when a unit
+  has no coverage point (unless the exclusion file lists the unit's folder, with its reason),
+  or when a unit's or the whole RTL's line or branch figure is below 90 % and is not a listed
+  shortfall, or is below the figure its shortfall entry gives;
+* prints each listed shortfall that is still below 90 % as a known issue, and does not fail
+  on it; a listed one that reaches 90 % is printed as a note;
+* leaves out a run of ``dv/known_failures.txt`` whose result is ``FAIL`` and that has no data
+  file, and says so: a Verilator run that ends on an error (``$fatal``, an assertion, the
+  error limit) writes no coverage data, so a known failing run cannot deliver its data; a
+  known failure that has a data file is counted;
 * runs ``dv/tb/top/cov_report.sh`` on the selected top-level folders
   (``dv/coverage/cov_points.sh``) and fails when a covergroup item of the table of
   :doc:`testplan_top`, "Cover points", has no bin hit in any of them, or is not in the data,
@@ -507,9 +523,28 @@ with the same ``BUILD``, ``TB`` and ``CFG`` then:
 Exclusions are kept in one file, ``dv/coverage/exclusions.txt``: a file and line range (or a
 unit's folder), and the reason, one a line; an entry without a reason is an error, one that
 matches no point of the runs read is printed as a note. The RTL carries no coverage pragmas.
+The known shortfalls are kept in ``dv/coverage/shortfalls.txt``: a unit (or ``all``), lines or
+branches, the figure measured over every run of the CI and the reason, one a line. The target
+stays the requirements' 90 %.
 
-Cost of the coverage build, measured on one Lab-min top-level build and one run
-(``random_unicast``) on a shared, loaded machine (so the times are rough):
+Cost of the coverage build
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The Lab-min top-level bench registers about 21,000 line and branch points (per instance) in
+one generated C++ function (``_configure_coverage``). Compiled at ``-O1``, as every file of
+the models was, gcc took about 25 minutes on that file alone (about 1,850 s for the whole
+build, against about 240 s without ``COV=1``); the same file compiles in 24 s without
+optimization. The testbench's own code was not the cause: with ``rtl_only.vlt`` the function
+still holds 21,090 of the build's 21,254 points. The builds of ``make test`` now compile the
+code that runs every cycle at ``-O1`` (Verilator's ``OPT_FAST``, and ``OPT_GLOBAL`` for its
+run-time library) and the code that runs once (``OPT_SLOW``: construction, initial settling,
+the registration of the coverage points) without optimization, Verilator's default for it; in
+Verilator 5.052 the processes of the testbench (the coroutines of its initial blocks) and the
+class methods are in the fast files. Measured on the Lab-min top-level bench
+(``make BUILD=... COV=1 <BUILD>/test/top_lab/Vita_tb_top`` and without ``COV=1``; run
+``random_unicast`` through ``dv/run_test.sh``) on the shared 8-core machine while it ran
+other builds (load average 15 to 50), so the wall-clock times are rough and the CPU times
+(user) are the figures to compare:
 
 .. list-table::
    :header-rows: 1
@@ -517,36 +552,27 @@ Cost of the coverage build, measured on one Lab-min top-level build and one run
    * - step
      - without ``COV=1``
      - with ``COV=1``
-   * - build of the Lab-min top-level bench
-       (``make BUILD=... build/.../test/top_lab/Vita_tb_top``)
-     - 243 s (Verilator's report: 28 s to C++, 211 s to compile; 26.1 MB of C++)
-     - 1,847 s (30 s to C++, 1,813 s to compile; 43.9 MB of C++): one C++ file holding the
-       registration of the coverage points (about 21,000 calls in one function) compiled
-       alone for about 25 minutes
+   * - build of the Lab-min top-level bench (``--build-jobs 2``)
+     - 675 s wall clock, 279 s CPU
+     - 188 s wall clock, 275 s CPU (before: about 1,850 s wall clock)
    * - run ``random_unicast`` of Lab-min
-     - 82 s simulator walltime (while the coverage build ran)
-     - 59 s simulator walltime (with another run beside it); the load differed, so no
-       slow-down from the coverage points can be read from these two figures
+     - 127 s wall clock, 34.5 s CPU
+     - 151 s wall clock, 45.5 s CPU (about a third more)
 
-With this cost, adding ``--coverage-line`` to the builds of ``make test`` (the CI's ten-minute
-stage) is not proposed: the coverage data comes from a build of its own (``COV=1`` in a
-``BUILD`` of its own), in the half-hour stage if at all. Not tried yet: splitting that function
-(Verilator's ``--output-split-cfuncs``) or compiling Verilator's slow-path files with less
-optimisation, either of which may shorten the build.
+Figures measured
+^^^^^^^^^^^^^^^^
 
-Figures of a subset, not of the whole suite: the parser and control testbenches in Lab-min
-(``make test COV=1 TB="prs ctl" CFG=lab``, 21 runs, all passing) and 19 of the 25 Lab-min
-top-level runs (``buffer_exhaust``, ``counters``, ``driver``, ``edits``, ``idle_latency``,
-``interrupts``, ``learning``, ``mc_random`` and its three variants, ``model_parse``,
-``random_unicast``, ``reset_domains``, ``reset_traffic``, ``routed``, ``shaper``,
-``table_writes``, ``trace``), merged by ``dv/coverage/cov_rtl.sh`` called on those runs' results
-(the script of ``make coverage``; ``make coverage TB="top prs ctl" CFG=lab`` itself fails on
-that folder, as it must, for the runs not there). Not in it: ``dwrr``, ``capture`` and
-``route_change`` (not run, for time), ``incast`` (fails, a known issue, and a run that ends
-on an error writes no data file), ``table_range`` (added after the coverage build, so that
-binary does not know it); no Edge-switch run and no other unit testbench. ``interrupts``
-failed in this tree with and without ``COV=1`` (its IRQ_STATUS against the model) and its data
-is counted.
+The whole suite with ``COV=1`` (every run of the CI, both configurations) has not been
+measured: a clean-clone run of ``.ci/run`` on the shared machine was stopped from outside
+after 67 minutes in the builds of ``make test``, and its second start had not reached the
+runs when these figures were taken. Measured instead, with ``dv/coverage/cov_rtl.sh`` (the
+script of ``make coverage``) on the runs' results: the Lab-min unit benches
+(``make test COV=1 TB="em ing ped sch ctl obs prs" CFG=lab``, 82 runs; the prefix-engine
+bench's 6 Lab-min runs and 8 of the buffer and queue bench's 16 Lab-min runs, run from
+``COV=1`` binaries of the same tree) and the parser bench in the Edge-switch configuration
+(``make test COV=1 TB=prs CFG=edge``, 8 runs): 104 runs, all passing. No top-level run is in
+it, so the resolver and the top level (which only the top-level bench instantiates) have no
+figure, and the units' figures are those of their own benches:
 
 .. list-table::
    :header-rows: 1
@@ -555,8 +581,8 @@ is counted.
      - lines hit
      - branches hit
    * - ``bm``
-     - 723 / 751 (96.3 %)
-     - 305 / 334 (91.3 %)
+     - 779 / 783 (99.5 %)
+     - 341 / 349 (97.7 %)
    * - ``common``
      - 173 / 173 (100.0 %)
      - 95 / 95 (100.0 %)
@@ -564,63 +590,127 @@ is counted.
      - 370 / 370 (100.0 %)
      - 203 / 204 (99.5 %)
    * - ``em``
-     - 597 / 606 (98.5 %)
-     - 232 / 242 (95.9 %)
+     - 620 / 620 (100.0 %)
+     - 242 / 243 (99.6 %)
    * - ``ing``
-     - 594 / 604 (98.3 %)
-     - 233 / 246 (94.7 %)
+     - 594 / 613 (96.9 %)
+     - 237 / 249 (95.2 %)
    * - ``lpm``
-     - 189 / 206 (91.7 %)
-     - 74 / 83 (89.2 %), below 90 %
+     - 201 / 206 (97.6 %)
+     - 83 / 83 (100.0 %)
    * - ``mcr``
      - 202 / 203 (99.5 %)
-     - 88 / 92 (95.7 %)
+     - 91 / 92 (98.9 %)
    * - ``obs``
-     - 919 / 993 (92.5 %)
-     - 343 / 407 (84.3 %), below 90 %
+     - 991 / 993 (99.8 %)
+     - 397 / 404 (98.3 %)
    * - ``ped``
-     - 743 / 753 (98.7 %)
-     - 338 / 353 (95.8 %)
+     - 788 / 789 (99.9 %)
+     - 367 / 372 (98.7 %)
    * - ``pkg``
-     - excluded (no point)
-     - excluded (no point)
+     - excluded (no point: the shared packages)
+     - excluded (no point: the shared packages)
    * - ``prs``
-     - 452 / 485 (93.2 %)
-     - 149 / 167 (89.2 %), below 90 %
+     - 455 / 485 (93.8 %)
+     - 152 / 167 (91.0 %)
    * - ``qm``
-     - 149 / 166 (89.8 %), below 90 %
-     - 64 / 79 (81.0 %), below 90 %
+     - 163 / 166 (98.2 %)
+     - 77 / 79 (97.5 %)
    * - ``rsv``
-     - 416 / 443 (93.9 %)
-     - 191 / 216 (88.4 %), below 90 %
+     - not measured (no unit bench; top-level runs only)
+     - not measured (no unit bench; top-level runs only)
    * - ``sch``
-     - 243 / 245 (99.2 %)
-     - 86 / 88 (97.7 %)
-   * - ``top``
+     - 245 / 245 (100.0 %)
      - 88 / 88 (100.0 %)
-     - 14 / 14 (100.0 %)
-   * - whole RTL
-     - 5,858 / 6,086 (96.3 %)
-     - 2,415 / 2,620 (92.2 %)
+   * - ``top``
+     - not measured (no unit bench; top-level runs only)
+     - not measured (no unit bench; top-level runs only)
+   * - whole RTL (of the units measured)
+     - 5,581 / 5,646 (98.8 %)
+     - 2,373 / 2,425 (97.9 %)
 
-On this subset the target is not met: six units are below 90 % of their branches (and the
-queue manager of its lines). The points not hit have not been analysed for reachability and
-none is excluded. The cover points of the test plan on these Lab-min runs: every item is hit
-but ``cg_coll.x_stage_eg_bp``, which the test plan expects Lab-min not to hit (no collision is
-possible there); its Edge-switch runs were not in the subset, so ``cov_points.sh`` fails here.
+On these runs every unit measured is at or above 90 % of its lines and branches; the lowest
+is the parser's branches (152 / 167, 91.0 %; Lab-min alone 148 / 167, 88.6 %, the
+Edge-switch alone 152 / 167, 91.0 %). The parser's branches not hit are the stages' wait
+branches for a header that begins or continues past the word (``ita_prs_eth``,
+``ita_prs_vlan``, ``ita_prs_mpls``, ``ita_prs_l3`` for IPv4 and IPv6, ``ita_prs_ext``,
+``ita_prs_l4``); they were not analysed for reachability and none is excluded. The top-level
+runs add hits to these figures (a point is hit when any run hit it) and their Edge-switch
+build adds the Edge-switch's points of every unit. ``dv/coverage/shortfalls.txt`` has no
+entry: none was measured, and the resolver's and the top level's figures are not known, so
+``make coverage`` over the whole suite fails if one of them is below 90 %, as it must, until
+the figure is measured and either raised or listed with its reason.
 
 The one exclusion is the folder of the shared packages (``rtl/pkg``): no package file has a
 coverage point in the data, so the functions of the packages (there and in the units'
-packages) are not measured. Nineteen files under ``rtl/`` have no point in these runs and are
-printed as notes: the packages, the two configuration wrappers (the testbench instantiates the
-switch itself) and ``ita_ped_nh_ram``. In a small example built with the same Verilator,
-concurrent and immediate assertions and an elaboration check in a generate block gave no
-coverage point, and a check in an initial block one branch point that every run hits; code of
-a configuration not built is not in its data at all.
+packages) are not measured. Files under ``rtl/`` without a point in the runs read are printed
+as notes (the packages, the configuration wrappers, which the benches do not instantiate, and
+the files of units a selection does not build). In a small example built with the same
+Verilator, concurrent and immediate assertions and an elaboration check in a generate block
+gave no coverage point, and a check in an initial block one branch point that every run hits;
+code of a configuration not built is not in its data at all.
 
-Not yet measured: the whole suite (every testbench in both configurations) has not been run
-with ``COV=1``, so no figure of the complete merge exists; expression, toggle and FSM coverage
-are not measured; ``make coverage`` is not part of the CI.
+Not measured: expression, toggle and FSM coverage.
+
+Deliberate test bugs (mutants)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/mutants.tsv`` holds thirty one-line faults of the units' RTL, drawn once with
+``shuf`` (its header gives the draw), fifteen in control logic, each with the test run that
+catches it, in the smallest configuration that has the line. They are deliberate test bugs:
+``make mutants`` (``dv/mutants/run_mutants.sh``, after ``make test`` in the same ``BUILD``)
+applies each to a copy of the project under ``$(BUILD)/mutants/<id>``, never to the work
+tree, builds that bench in that copy and runs the named run, ``MUTANT_JOBS`` (half of
+``JOBS``) at a time; the copies' C++ compilations share ``ccache`` when it is installed. A
+mutant is killed when its run fails by its own checks (an error, a missing ``TEST PASSED``,
+the bench's cycle watchdog). Before any build, every row must be well formed and its old text
+found exactly once in its file (or once next to the neighbour the row names): a row that
+cannot be applied is printed with its id, file and old text, and fails the target. A copy
+that does not build, a wall-clock time-out, a run that did not pass on the unmutated design
+or is a known failure, are errors, never kills. A mutant that survives its run passes only
+with an equivalence proof (``dv/mutants/equiv/<id>.sby``, run by ``dv/mutants/equiv.sh`` on
+the same copy; every task must end ``PASS``) or a waiver (``dv/mutants/waivers.txt``, at most
+two, each with its reason).
+
+The proofs are SymbiYosys runs (``abc pdr``, unbounded) from a reset in the first cycle, each
+with the input rules its checker states; the RTL's own concurrent assertions are not read.
+``equiv.sh`` renames the module of the mutated copy (``<module>_gate``) so that one
+elaboration holds both. eqy was not used: its partitions start from any state, with no
+reset, and the survivors here differ only in reset values or in states that reset and the
+input rules exclude.
+
+* m01 (``ita_rsv_tables``, a table's second bound on the table-access index made ``<=``): an
+  invariant of the module as written (``ita_mut_m01_inv.sv``), every input free: the access
+  held, unless refused at capture, has its index below its table's size, so the two
+  comparisons agree wherever they gate a RAM enable; with the capture check removed from a
+  copy the property fails, as it must.
+* m13 (``ita_prs_in``, the open packet's word offset advanced without the tail packet in the
+  word): the module as written against the mutated copy (``ita_mut_m13_miter.sv``), the
+  record compared in every cycle and its tail slot while the tail packet is in the word, with
+  the parser's rule that the stage advances only with a valid word; Lab-min and Edge-switch.
+* m18 (``ita_ped_rdctx``, the next-cell valid kept instead of cleared at a frame's final
+  read): an invariant of the module as written (``ita_mut_m18_inv.sv``): the valid is low in
+  every cycle of a granted final read, so the mutated statement assigns the value the
+  original does; under the dispatcher's rules for grants, descriptor credits and next-cell
+  pointers (a pointer only as the answer to a granted read that asked for one); without the
+  pointer rule the property fails at the second cycle.
+* m28 (``ita_obs_snap_copy``, the walk's reset value 1): the module as written against the
+  mutated copy (``ita_mut_m28_miter.sv``), every output compared, the copy index while a copy
+  is proposed, depths 16 and 12.
+
+A check of the checkers: the m13 miter run on the copy of m20 (another fault of the same
+module, killed by its test) and the m28 miter on the copy of m12 fail, as they must. m03 (a
+counter bank's last-write valid without its reset branch, cleared by the init sweep) is
+waived with its reason: a two-copy miter of one bank under the unit's sweep did not decide
+within 15 minutes.
+
+Rows on files that are being rewritten: the old text of a row must still be found exactly
+once, so a rewrite of its statement makes ``make mutants`` fail on that row until it is
+redrawn (the table's header gives the procedure). The rows by unit: the observability unit
+m03, m08, m12, m21, m23, m24, m26, m27, m28; the exact-match engine m09; the buffer manager
+m16; the table-access logic of the prefix engine m14, of the resolver m01, of the editor m17;
+the replicator m05; the aggregator m04, m11, m25; the editor and dispatcher m02, m07, m10,
+m15, m18, m19, m30; the parser m06, m13, m20, m29; the control unit m22.
 
 What this environment does not do yet
 -------------------------------------
@@ -648,5 +738,5 @@ What this environment does not do yet
   the phase after the resets with a baseline reading.
 * The ingress FIFOs are filled for the parser burst by stopping the core clock in the
   testbench, as the register map has no ingress hold control.
-* Line and branch coverage (``make coverage``) has been read on a subset of the runs only
+* Line and branch coverage (``make coverage``) has been read on the unit benches only
   (see "Coverage").
