@@ -706,9 +706,9 @@ within 15 minutes.
 
 Rerun on this revision (``dv/mutants/run_mutants.sh BUILD 4 <ids>``, the rows whose test is
 in a Lab-min unit bench, with the ``COV=1`` results of those benches as the baseline; on the
-shared machine at a load average of 40 to 50): of the 23 rows started, 17 had ended when this
-was written: m02, m04, m07, m08, m10, m11, m15, m17, m19, m21, m24, m25, m26, m27 and m30
-killed by their tests, m18 proved equivalent, m03 surviving (waived). m06, m09, m13, m20, m22
+shared machine at a load average of 40 to 50): of the 23 rows started, 19 had ended when this
+was written: m02, m04, m06, m07, m08, m10, m11, m15, m17, m19, m21, m22, m24, m25, m26, m27
+and m30 killed by their tests, m18 proved equivalent, m03 surviving (waived). m09, m13, m20
 and m29 were still running; m01, m05, m12, m14, m16, m23 and m28 (tests in the top-level,
 buffer and queue, and prefix-engine benches) were not run, so ``make mutants`` has not been
 run as a whole on this revision. The copies' builds took 14 to 15 minutes each where no copy
