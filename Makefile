@@ -33,7 +33,8 @@ RTL_F := rtl/ita_esw.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants corpus \
-  corpus-check clean synth synth-lab synth-lab-sta synth-unit pnr cover-points coverage
+  corpus-check clean synth synth-sta synth-edge-top synth-lab synth-lab-sta synth-unit pnr \
+  cover-points coverage
 all: lint sw test elab
 
 # ---------------------------------------------------------------------------------------------
@@ -231,14 +232,15 @@ endef
 
 # Slow-corner setup timing of a whole-design netlist with the paths that cross units
 # (syn/synth_sta.tcl, OpenSTA): $(1) settings folder, $(2) top module. Fails on a missing
-# report and on a negative worst slack.
+# report and on a negative worst slack. $(3): the netlists to read (default: the flow's
+# synthesized netlist of the design).
 define SYNTH_STA
 	@command -v $(STA) >/dev/null || { echo "$@: FAILED: OpenSTA ($(STA)) not found"; exit 1; }
 	@d=$(abspath $(BUILD))/flow/$(1); r=$$d/results/asap7/$(2)/ita; \
 	rm -rf $$d/sta; \
 	libs=$$($(call FLOW,$(1)) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
 	[ -n "$$libs" ] || { echo "$@: FAILED: the flow gave no library list"; exit 1; }; \
-	ITA_LIBS="$$libs" ITA_NETLIST=$$r/1_2_yosys.v ITA_TOP=$(2) \
+	ITA_LIBS="$$libs" ITA_NETLIST="$(or $(3),$$r/1_2_yosys.v)" ITA_TOP=$(2) \
 	  ITA_SDC=$(abspath syn/ita_esw.sdc) ITA_OUT=$$d/sta ITA_NPATHS=$(SYNTH_NPATHS) \
 	  $(STA) -no_init -no_splash -exit syn/synth_sta.tcl > $$d/sta.log 2>&1; \
 	for f in timing.rpt cross.rpt summary.txt; do \
@@ -250,12 +252,50 @@ define SYNTH_STA
 	awk -v ws=$$ws 'BEGIN { exit !(ws + 0 < 0) }' && { echo "$@: negative worst slack"; exit 1; }; true
 endef
 
-# make synth: the Edge-switch whole design through synthesis (each unit its own module), the
-# per-unit table and the slow-corner timing of the netlist.
-synth:
-	$(call FLOW,edge) synth
-	$(call UNIT_TABLE,edge,ita_esw_edge)
-	$(call SYNTH_STA,edge,ita_esw_edge)
+# make synth: the Edge-switch synthesized hierarchically (the architecture's closure
+# decisions): each unit of SYNTH_UNITS in its own flow run (syn/unit/config.mk with ITA_CFG =
+# edge, the unit's wrapper as top, work folder $(BUILD)/flow/edge_units), the top level in
+# one more run with every unit a black box (syn/edge/config.mk, work folder
+# $(BUILD)/flow/edge), then the per-unit table (syn/hier_table.sh) and one OpenSTA run
+# (syn/synth_sta.tcl) that links the top netlist with every unit's netlist and times the
+# assembled switch against syn/ita_esw.sdc at the slow corner. The flow runs are separate
+# targets, so make -j2 synth runs two of them side by side; a unit whose sources did not
+# change is not synthesized again. Fails on a missing netlist, a missing report section and
+# a negative worst slack.
+SYNTH_UNITS := ctl ing prs rsv lpm em bm mcr qm sch ped obs
+EDGE_UNIT_WORK = $(abspath $(BUILD))/flow/edge_units
+EDGE_UNIT_NET = $(EDGE_UNIT_WORK)/results/asap7/ita_unit_$(1)/ita/1_2_yosys.v
+EDGE_TOP_DIR = $(abspath $(BUILD))/flow/edge
+EDGE_TOP_NET = $(EDGE_TOP_DIR)/results/asap7/ita_esw_edge/ita/1_2_yosys.v
+
+synth-edge-top:
+	$(call FLOW,edge) $(EDGE_TOP_NET)
+
+synth-edge-unit-%:
+	$(call FLOW,unit,edge_units) UNIT=$* ITA_CFG=edge $(call EDGE_UNIT_NET,$*)
+
+synth: synth-edge-top $(addprefix synth-edge-unit-,$(SYNTH_UNITS))
+	$(MAKE) --no-print-directory synth-sta
+
+# The table and the timing step of make synth alone, on the netlists that the flow runs
+# left. Each unit's netlist is copied with its wrapper's module (ita_unit_<unit>, whose
+# ports are the unit's) renamed to the unit's module (ita_<unit>), the cell type of the
+# unit's instance in the top netlist.
+synth-sta:
+	@syn/hier_table.sh $(EDGE_UNIT_WORK) $(EDGE_TOP_DIR)/reports/asap7/ita_esw_edge/ita/synth_stat.txt \
+	  $(SYNTH_UNITS) > $(EDGE_TOP_DIR)/units.txt || { cat $(EDGE_TOP_DIR)/units.txt; \
+	  echo "$@: FAILED: per-unit table"; exit 1; }; cat $(EDGE_TOP_DIR)/units.txt
+	@rm -rf $(EDGE_TOP_DIR)/netlists && mkdir -p $(EDGE_TOP_DIR)/netlists; \
+	for u in $(SYNTH_UNITS); do \
+	  n=$(call EDGE_UNIT_NET,$$u); \
+	  [ -s $$n ] || { echo "$@: FAILED: $$n missing"; exit 1; }; \
+	  sed "s/^module ita_unit_$$u(/module ita_$$u(/" $$n > $(EDGE_TOP_DIR)/netlists/ita_$$u.v; \
+	  grep -q "^module ita_$$u(" $(EDGE_TOP_DIR)/netlists/ita_$$u.v \
+	    || { echo "$@: FAILED: no module ita_unit_$$u in $$n"; exit 1; }; \
+	done; \
+	[ -s $(EDGE_TOP_NET) ] || { echo "$@: FAILED: $(EDGE_TOP_NET) missing"; exit 1; }; \
+	cp $(EDGE_TOP_NET) $(EDGE_TOP_DIR)/netlists/ita_esw_edge.v
+	$(call SYNTH_STA,edge,ita_esw_edge,$(EDGE_TOP_DIR)/netlists/ita_*.v)
 
 # make synth-lab: Lab-min whole design through synthesis, its per-unit table and its timing
 # (as make synth); fails when a unit is past $(UNIT_CELLS_MAX) cells, the size up to which

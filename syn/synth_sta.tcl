@@ -1,9 +1,10 @@
-# Setup timing of a whole-design synthesized netlist at the slow corner (make synth), read
-# by OpenSTA with the hierarchy that synthesis kept (each unit's top, keep_units.tcl, and in
-# make synth the large submodules kept inside the units; a cell's unit is the unit instance
-# its name lies below).
-# Environment: ITA_LIBS (slow-corner libraries, macros included), ITA_NETLIST, ITA_TOP,
-# ITA_SDC, ITA_OUT (report folder), ITA_NPATHS (endpoints searched for unit crossings).
+# Setup timing of a synthesized design at the slow corner, read by OpenSTA with its hierarchy:
+# in make synth the top netlist and one netlist per unit (hierarchical synthesis, each unit
+# its own flow run), in make synth-lab the whole-design netlist with each unit's top kept
+# as its own module (keep_units.tcl). A cell's unit is the unit instance its name lies below.
+# Environment: ITA_LIBS (slow-corner libraries, macros included), ITA_NETLIST (netlist files
+# or glob patterns, each must match), ITA_TOP, ITA_SDC, ITA_OUT (report folder), ITA_NPATHS
+# (endpoints searched for unit crossings).
 #
 # Before placement the netlist has no wire delay and no buffering: a net with many loads
 # (a reset tree, a RAM address to many macro tiles) has the slew of one gate driving every
@@ -22,7 +23,11 @@ foreach v {ITA_LIBS ITA_NETLIST ITA_TOP ITA_SDC ITA_OUT ITA_NPATHS} {
 foreach lib $::env(ITA_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(ITA_NETLIST)
+foreach pat $::env(ITA_NETLIST) {
+  foreach f [lsort [glob $pat]] {
+    read_verilog $f
+  }
+}
 link_design $::env(ITA_TOP)
 read_sdc $::env(ITA_SDC)
 

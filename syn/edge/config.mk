@@ -1,4 +1,4 @@
-# OpenROAD flow settings for Itasca-ESW, Edge-switch configuration (make synth).
+# OpenROAD flow settings for Itasca-ESW, Edge-switch configuration (make synth, top level).
 export PLATFORM = asap7
 export DESIGN_NAME = ita_esw_edge
 export DESIGN_NICKNAME = ita_esw_edge
@@ -11,19 +11,15 @@ export VERILOG_DEFINES = -DITA_ASAP7 -DSYNTHESIS
 export SDC_FILE = $(ITA_ROOT)/syn/ita_esw.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# Each unit stays its own module for the per-unit table (syn/keep_units.tcl).
-export SYNTH_CANONICALIZE_TCL = $(ITA_ROOT)/syn/keep_units.tcl
-# Run time: each unit flattened whole, the largest units (dispatcher, aggregator, queue and
-# buffer managers: 120,000 to 270,000 cells each) are single netlists for every pass, ABC
-# included, and the synthesis took 2 h 42 min. Hierarchical synthesis keeps, inside each
-# unit, every submodule estimated at more than SYNTH_MINIMUM_KEEP_SIZE gates of its own as a
-# module of its own and flattens the smaller ones into their parents, so each pass works on
-# smaller modules (the setting the flow gives for the trade of quality against run time):
-# logic is not optimized across the kept boundaries; none is left out. syn/unit_table.sh
-# adds the kept submodules to their unit.
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 10000
-# The flow already reads with --ignore-assertions (concurrent assertions are for simulation).
+# Hierarchical synthesis (make synth): this run is the top level alone, every unit a black
+# box (each unit is synthesized in its own run, syn/unit/config.mk with ITA_CFG = edge, and
+# the static timing analysis reads the top netlist with every unit's netlist). What remains
+# here is the logic of the top levels outside the units: reset synchronizers, the tracer
+# gathering, init-done and response gathering.
+# The parameters are taken off the unit instances (syn/edge/top_units.tcl).
+export SYNTH_CANONICALIZE_TCL = $(ITA_ROOT)/syn/edge/top_units.tcl
+export SYNTH_BLACKBOXES = ita_ctl ita_ing ita_prs ita_rsv ita_lpm ita_em ita_bm ita_mcr \
+  ita_qm ita_sch ita_ped ita_obs
 export ADDER_MAP_FILE :=
 
 # The platform's RAM macros that the RAM map uses.
