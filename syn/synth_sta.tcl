@@ -14,7 +14,8 @@
 # path line gives the largest fanout on its path so that an unbuffered net can be told.
 #
 # Reports: timing.rpt (WNS, TNS, worst slack, the worst paths of each clock), cross.rpt
-# (paths whose logic lies in more than one unit, the named crossings), summary.txt.
+# (paths whose logic lies in more than one unit, the named crossings), summary.txt (worst
+# slack and TNS of the design, then WNS, TNS and worst slack per clock).
 foreach v {ITA_LIBS ITA_NETLIST ITA_TOP ITA_SDC ITA_OUT ITA_NPATHS} {
   if {![info exists ::env($v)]} {
     error "synth_sta: $v not set"
@@ -29,6 +30,14 @@ foreach pat $::env(ITA_NETLIST) {
   }
 }
 link_design $::env(ITA_TOP)
+# A unit instance whose module no netlist defined would be linked as an empty black box
+# (OpenSTA only warns): every instance of a unit module must hold cells.
+foreach inst [get_cells -quiet u_esw*] {
+  set ref [get_property $inst ref_name]
+  if {[string match ita_* $ref] && [llength [get_cells -quiet [get_full_name $inst]/*]] == 0} {
+    error "synth_sta: unit instance [get_full_name $inst] ($ref) has no cells: netlist missing"
+  }
+}
 read_sdc $::env(ITA_SDC)
 
 # Reset trees out of this report (see the header).
@@ -98,6 +107,9 @@ puts $fh "Paths with logic in more than one unit, of the worst path to each of t
   combinational cells, cells on the path, largest fanout, startpoint, endpoint."
 set ncross 0
 set chains [dict create]
+set fanout_max 64
+set low_fo_ws none
+set low_fo_path none
 foreach pe $ends {
   set path [$pe path]
   set pins [lreverse [$path pins]]
@@ -129,6 +141,13 @@ foreach pe $ends {
       }
     }
   }
+  # Worst slack of the paths without a net of more than fanout_max loads (nets that the
+  # layout buffers; before placement they have the slew of one gate driving every load).
+  set fo [ita_max_fanout $path]
+  if {$fo <= $fanout_max && ($low_fo_ws eq "none" || [$pe slack] * 1e12 < $low_fo_ws)} {
+    set low_fo_ws [expr {[$pe slack] * 1e12}]
+    set low_fo_path "$start -> $end"
+  }
   if {[llength [lsort -unique $chain]] >= 2} {
     incr ncross
     set slack [format %.1f [expr {[$pe slack] * 1e12}]]
@@ -136,8 +155,7 @@ foreach pe $ends {
     if {![dict exists $chains $key] || $slack < [lindex [dict get $chains $key] 0]} {
       dict set chains $key [list $slack $start $end]
     }
-    puts $fh [format "%9s %-20s %3d %5d %s -> %s" $slack $key $ncell [ita_max_fanout $path] \
-      $start $end]
+    puts $fh [format "%9s %-20s %3d %5d %s -> %s" $slack $key $ncell $fo $start $end]
   }
 }
 puts $fh "\nWorst slack per unit chain:"
@@ -168,4 +186,31 @@ puts $fh [format "worst_slack_ps %.1f" $ws]
 puts $fh [format "tns_ps %.1f" [total_negative_slack -max]]
 puts $fh "endpoints_searched [llength $ends]"
 puts $fh "cross_unit_paths $ncross"
+if {$low_fo_ws eq "none"} {
+  puts $fh "worst_slack_fanout_le_${fanout_max}_ps none"
+} else {
+  puts $fh [format "worst_slack_fanout_le_%d_ps %.1f (%s)" $fanout_max $low_fo_ws $low_fo_path]
+}
+# Per clock (the path group of its capture clock): worst slack and total negative slack over
+# the endpoints of the group (one path per endpoint). A clock without a timed path is listed
+# with "none".
+puts $fh "clocks [llength [all_clocks]]"
+foreach clk [all_clocks] {
+  set name [get_name $clk]
+  set worst [find_timing_paths -path_delay max -path_group $name -group_path_count 1]
+  if {[llength $worst] == 0} {
+    puts $fh [format "clock %s wns_ps none tns_ps none failing_endpoints 0" $name]
+    continue
+  }
+  set ws_c [expr {[[lindex $worst 0] slack] * 1e12}]
+  set neg [find_timing_paths -path_delay max -path_group $name -group_path_count 1000000 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0]
+  set tns_c 0.0
+  foreach pe $neg {
+    set tns_c [expr {$tns_c + [$pe slack] * 1e12}]
+  }
+  puts $fh [format "clock %s wns_ps %.1f tns_ps %.1f failing_endpoints %d" $name \
+    [expr {min($ws_c, 0.0)}] $tns_c [llength $neg]]
+  puts $fh [format "clock %s worst_slack_ps %.1f" $name $ws_c]
+}
 close $fh
