@@ -34,7 +34,7 @@ SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants corpus \
   corpus-check clean synth synth-sta synth-edge-top synth-lab synth-lab-sta synth-unit pnr \
-  cover-points coverage
+  gls cover-points coverage
 all: lint sw test elab
 
 # ---------------------------------------------------------------------------------------------
@@ -310,6 +310,44 @@ synth-lab:
 
 synth-lab-sta:
 	$(call SYNTH_STA,lab,ita_esw_lab)
+
+# make gls: the gate-level test of Lab-min (dv/gls/ita_gls_tb.sv): the netlist that make
+# synth-lab leaves in its result folder, the project's RAM macro models (syn/ram/models) and
+# the platform's standard-cell models (verilog/stdcell: the RVT files and empty.v) in Icarus
+# Verilog, from X through reset, the init sweep, table writes and bridged frames. Icarus 13
+# or later: the platform's sequential cells connect their data and clock through the delayed
+# signals of their timing checks, which Icarus drives from version 13 on (version 12, the
+# Debian package, leaves them undriven and every flip-flop at X). The target installs the
+# Debian package when no iverilog is found and fails on an older version, a missing netlist
+# or model, and a run without "gls: PASS" as its last line. It does not run synthesis itself
+# (make synth-lab first).
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_NETLIST = $(abspath $(BUILD))/flow/lab/results/asap7/ita_esw_lab/ita/1_2_yosys.v
+GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+gls:
+	@command -v $(IVERILOG) >/dev/null || { echo "gls: no $(IVERILOG): installing iverilog"; \
+	  apt-get install -y iverilog >/dev/null; } || { echo "gls: FAILED: iverilog missing"; exit 1; }
+	@v=$$($(IVERILOG) -V 2>&1 | sed -n 's/^Icarus Verilog version \([0-9]*\)\..*/\1/p'); \
+	[ -n "$$v" ] && [ "$$v" -ge 13 ] || { echo "gls: FAILED: Icarus Verilog 13 or later needed" \
+	  "(found: $$($(IVERILOG) -V 2>&1 | head -n 1))"; exit 1; }
+	@[ -n "$(FLOW_HOME)" ] || { echo "gls: FAILED: FLOW_HOME is not set"; exit 1; }
+	@[ -s $(GLS_NETLIST) ] || { echo "gls: FAILED: $(GLS_NETLIST) missing (make synth-lab)"; \
+	  exit 1; }
+	@for f in $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v $(wildcard syn/ram/models/*.v); do \
+	  [ -s $$f ] || { echo "gls: FAILED: $$f missing"; exit 1; }; done; \
+	ls $(GLS_CELLS)/*RVT*.v >/dev/null && ls syn/ram/models/*.v >/dev/null \
+	  || { echo "gls: FAILED: cell or RAM models missing"; exit 1; }
+	@mkdir -p $(BUILD)/gls
+	$(IVERILOG) -g2012 -s ita_gls_tb -o $(BUILD)/gls/ita_gls_tb.vvp dv/gls/ita_gls_tb.sv \
+	  $(GLS_NETLIST) syn/ram/models/*.v $(GLS_CELLS)/*RVT*.v $(GLS_CELLS)/empty.v \
+	  > $(BUILD)/gls/compile.log 2>&1 || { tail -n 20 $(BUILD)/gls/compile.log; \
+	  echo "gls: FAILED: compile"; exit 1; }
+	@s=$$(date +%s); $(VVP) -n $(BUILD)/gls/ita_gls_tb.vvp > $(BUILD)/gls/run.log 2>&1; \
+	rc=$$?; grep '^gls:' $(BUILD)/gls/run.log; \
+	echo "gls: run time $$(( $$(date +%s) - s )) s"; \
+	[ $$rc -eq 0 ] && [ "$$(grep '^gls:' $(BUILD)/gls/run.log | tail -n 1)" = "gls: PASS" ] \
+	  || { echo "gls: FAILED (log $(BUILD)/gls/run.log)"; exit 1; }
 
 # make pnr: the unit-by-unit layout of Lab-min, one settings file (syn/unit/config.mk with
 # ITA_CFG = lab) and one SDC (syn/unit/ita_unit.sdc) for every unit, each through detailed
