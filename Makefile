@@ -282,7 +282,8 @@ synth: synth-edge-top $(addprefix synth-edge-unit-,$(SYNTH_UNITS))
 # ports are the unit's) renamed to the unit's module (ita_<unit>), the cell type of the
 # unit's instance in the top netlist.
 synth-sta:
-	@syn/hier_table.sh $(EDGE_UNIT_WORK) $(EDGE_TOP_DIR)/reports/asap7/ita_esw_edge/ita/synth_stat.txt \
+	@syn/hier_table.sh $(EDGE_UNIT_WORK) \
+	  $(EDGE_TOP_DIR)/reports/asap7/ita_esw_edge/ita/synth_stat.txt \
 	  $(SYNTH_UNITS) > $(EDGE_TOP_DIR)/units.txt || { cat $(EDGE_TOP_DIR)/units.txt; \
 	  echo "$@: FAILED: per-unit table"; exit 1; }; cat $(EDGE_TOP_DIR)/units.txt
 	@rm -rf $(EDGE_TOP_DIR)/netlists && mkdir -p $(EDGE_TOP_DIR)/netlists; \
@@ -327,14 +328,16 @@ GLS_NETLIST = $(abspath $(BUILD))/flow/lab/results/asap7/ita_esw_lab/ita/1_2_yos
 GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 gls:
 	@command -v $(IVERILOG) >/dev/null || { echo "gls: no $(IVERILOG): installing iverilog"; \
-	  apt-get install -y iverilog >/dev/null; } || { echo "gls: FAILED: iverilog missing"; exit 1; }
+	  apt-get update -qq && apt-get install -y -qq iverilog >/dev/null; } \
+	  || { echo "gls: FAILED: iverilog missing"; exit 1; }
 	@v=$$($(IVERILOG) -V 2>&1 | sed -n 's/^Icarus Verilog version \([0-9]*\)\..*/\1/p'); \
 	[ -n "$$v" ] && [ "$$v" -ge 13 ] || { echo "gls: FAILED: Icarus Verilog 13 or later needed" \
 	  "(found: $$($(IVERILOG) -V 2>&1 | head -n 1))"; exit 1; }
 	@[ -n "$(FLOW_HOME)" ] || { echo "gls: FAILED: FLOW_HOME is not set"; exit 1; }
 	@[ -s $(GLS_NETLIST) ] || { echo "gls: FAILED: $(GLS_NETLIST) missing (make synth-lab)"; \
 	  exit 1; }
-	@for f in $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v $(wildcard syn/ram/models/*.v); do \
+	@for f in $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v \
+	  $(wildcard syn/ram/models/*.v); do \
 	  [ -s $$f ] || { echo "gls: FAILED: $$f missing"; exit 1; }; done; \
 	ls $(GLS_CELLS)/*RVT*.v >/dev/null && ls syn/ram/models/*.v >/dev/null \
 	  || { echo "gls: FAILED: cell or RAM models missing"; exit 1; }

@@ -106,6 +106,14 @@ The platform has no behavioural models of its macros; ``syn/ram/models/`` holds 
 written for this project, used only for gate-level simulation. A read of the word written on
 the same edge returns the old word in both the wrapper and the macro models.
 
+Gate-level simulation of a synthesized netlist takes these macro models, the platform's
+standard-cell models (``verilog/stdcell``: the RVT files and ``empty.v``) and a simulator
+that drives the delayed data and clock signals of the cells' timing checks: the platform's
+flip-flops take D and CLK only through them. Icarus Verilog 13 does; Icarus 12 leaves them
+undriven and every flip-flop at X. ``make gls`` runs the project's gate-level test this way
+on the Lab-min netlist of ``make synth-lab`` (chapter "Implementation", section
+"Gate-level test").
+
 Synthesis and layout
 --------------------
 
