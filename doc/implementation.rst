@@ -15,27 +15,32 @@ How the figures are made
 ------------------------
 
 ``make synth``
-   The stock OpenROAD flow synthesizes the Edge-switch top ``ita_esw_edge``
-   (``syn/edge/config.mk``) with each unit kept as its own module (``syn/keep_units.tcl``
-   marks the top module of every unit). Inside a unit the synthesis is hierarchical
-   (``SYNTH_HIERARCHICAL = 1``, ``SYNTH_MINIMUM_KEEP_SIZE = 10000``): a submodule that the
-   flow estimates at more than 10,000 gates of its own stays a module of its own, a smaller
-   one is flattened into its parent. The reason is run time: with every unit flattened
-   whole, the largest units (120,000 to 270,000 cells) go through every pass, ABC included,
-   as single netlists, and that synthesis took 2 hours 42 minutes. Logic is then not
-   optimized across the kept boundaries; none is left out. How much time this saves is not
-   measured: no run with these settings has finished (Edge-switch section).
-   ``syn/unit_table.sh`` then prints
-   the per-unit table from the flow's Yosys statistics: cells (RAM macros included),
-   flip-flops, RAM macros and cell area, a kept submodule counted in the unit whose instance
-   it lies below; "top" is the logic of the top levels outside the units (reset
-   synchronizers, response gathering). It fails when a unit's module or a figure is missing,
-   or when the units and the top do not add up to the design's total. ``syn/synth_sta.tcl``
-   (OpenSTA) then times the synthesized netlist, with its hierarchy, against
-   ``syn/ita_esw.sdc`` at the slow corner and writes ``timing.rpt`` (WNS, TNS, worst slack,
-   the worst paths of each clock), ``cross.rpt`` (the paths whose logic lies in more than
-   one unit, and the named crossings) and ``summary.txt`` under ``$(BUILD)/flow/edge/sta``.
-   The target fails on a missing report and on a negative worst slack.
+   The Edge-switch synthesized hierarchically, as the architecture's closure decisions
+   require: each unit in its own run of the stock OpenROAD flow (``syn/unit/config.mk`` with
+   ``ITA_CFG = edge``: the unit's wrapper ``syn/unit/ita_unit_<unit>.sv`` as top, flattened
+   into one module, constraints ``syn/unit/ita_unit.sdc``; make target
+   ``synth-edge-unit-<unit>``, work folder ``$(BUILD)/flow/edge_units``), the top level in one
+   more run with every unit a black box (``syn/edge/config.mk``, ``SYNTH_BLACKBOXES``; target
+   ``synth-edge-top``; ``syn/edge/top_units.tcl`` takes the top's parameters off the unit
+   instances so that the netlist is plain structural Verilog). The flow runs are separate
+   targets: ``make -j2 synth`` runs two side by side, and a unit whose sources did not change
+   is not synthesized again. Then ``make synth-sta`` (also the last step of ``make synth``):
+   ``syn/hier_table.sh`` prints the per-unit table (cells with RAM macros, flip-flops, macros,
+   area in um2) from each unit's statistics and "top" from the top-level run's (the unit
+   instances not counted); each unit's netlist is copied with its wrapper's module renamed to
+   the unit's module (the wrapper's ports are the unit's, unchanged), and
+   ``syn/synth_sta.tcl`` (OpenSTA) links the top netlist with the twelve unit netlists and
+   times the assembled switch against ``syn/ita_esw.sdc`` at the slow corner: ``timing.rpt``
+   (WNS, TNS, worst slack, the worst paths of each clock), ``cross.rpt`` (the paths whose
+   logic lies in more than one unit, and the named crossings) and ``summary.txt`` under
+   ``$(BUILD)/flow/edge/sta``. The target fails on a missing unit or top netlist, a missing
+   statistics figure, a missing report or section, and a negative worst slack. Logic is not
+   optimized across unit boundaries (each unit is synthesized against its own port delays of
+   20 percent of the period, the assembled timing uses the real neighbours). The earlier
+   whole-design synthesis in one run (every unit kept as a module) took 2 hours 42 minutes,
+   and its hierarchical variant was stopped after 2 hours 10 minutes in the ABC mapping of
+   the buffer manager (section "Edge-switch"); one run for the whole Edge-switch is no longer
+   a make target.
 ``make synth-lab``
    The same synthesis, per-unit table and timing report for Lab-min (``syn/lab/config.mk``;
    the timing step alone is ``make synth-lab-sta``, reports under ``$(BUILD)/flow/lab/sta``);
@@ -57,6 +62,37 @@ How the figures are made
    count, every signal net with a routed wire, and the worst setup and hold slack at each of
    the corners ``WC`` (slow) and ``BC`` (fast), with propagated clocks and the parasitics the
    final report extracted. The target fails on any violation and on a missing file or figure.
+
+``make gls``
+   The gate-level test of Lab-min: the netlist that ``make synth-lab`` leaves in its result
+   folder (``$(BUILD)/flow/lab/results/asap7/ita_esw_lab/ita/1_2_yosys.v``; the target does
+   not synthesize, it fails when the netlist is missing), the project's RAM macro models
+   (``syn/ram/models``) and the platform's standard-cell models (``verilog/stdcell``: the RVT
+   files and ``empty.v``) in Icarus Verilog 13 with the testbench ``dv/gls/ita_gls_tb.sv``
+   (plain SystemVerilog, no classes). Icarus 13 is needed: the platform's flip-flop models
+   take their data and clock through the delayed signals of their timing checks, which
+   Icarus 12 (the Debian package) leaves undriven, so that every flip-flop stays X. The
+   target installs the Debian package when no ``iverilog`` is found and fails on a version
+   below 13, a missing netlist or model, a compile error and a run whose last line is not
+   ``gls: PASS``. The test (header of the testbench): clocks at the specification's rates
+   (core 625 MHz, ports 390.625 MHz, control 200 MHz), every reset input low for four
+   control-clock cycles from time 0 with every flip-flop and macro word at X, then from 16
+   core cycles after the release to the end every control output (valids, readies, lasts,
+   users, AXI4-Lite responses, interrupt) checked for 0 or 1 on every core cycle;
+   ``STATUS.INIT_DONE`` polled through AXI4-Lite and ``ID`` read; then every output port,
+   data included, checked for 0 or 1 on every core cycle; the tables of one bridged VLAN
+   written through the table-access window (port default VLAN 10 on ports 0 to 3, VLAN 10
+   with members 0 to 3 untagged and flood group 0, group 0 over replication-list entries 0 to
+   3 with the ingress port excluded, one static MAC entry in overflow CAM slot 0 to port 2),
+   each write answered OKAY; a 64-byte frame from port 0 to that MAC address, which must
+   leave on port 2 only, and a 72-byte frame from port 1 to an unknown unicast address,
+   flooded to the VLAN's group, which must leave on ports 0, 2 and 3 and not on port 1.
+   The frames are untagged with EtherType 0x88B5 and no IP header, bridged within their VLAN
+   and sent untagged, so the specification leaves them unedited: every egress frame is
+   compared byte for byte with its ingress frame, nothing may leave on the trap port, and a
+   missing or extra frame fails. The expected values are those of the specification (the
+   resolver's, replicator's, exact-match engine's and registers chapters), not read from
+   the design.
 
 What a step's figure means:
 
@@ -118,6 +154,95 @@ Settings shared by every run
 
 Lab-min per unit
 ----------------
+
+``make synth-lab`` of this revision (RTL: commit c584061; the OBS, EM and PED reductions of
+other work of this release are not in it), on the loaded machine of "Hierarchical synthesis"
+below: the flow's Yosys step took 1 hour 5 minutes 50 seconds (23 minutes of CPU time, peak
+memory 1.4 GB), writing the database 15 minutes. Per-unit table (``syn/unit_table.sh``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Area
+   * - CTL
+     - 6,226
+     - 1,327
+     - 0
+     - 941.6
+   * - ING
+     - 39,105
+     - 5,819
+     - 25
+     - 11,314.3
+   * - PRS
+     - 33,311
+     - 7,505
+     - 0
+     - 5,102.1
+   * - RSV
+     - 16,290
+     - 3,999
+     - 1
+     - 2,764.8
+   * - EM
+     - 49,772
+     - 7,906
+     - 0
+     - 6,720.7
+   * - BM
+     - 37,800
+     - 5,053
+     - 29
+     - 12,103.0
+   * - QM
+     - 17,403
+     - 2,073
+     - 12
+     - 5,479.4
+   * - SCH
+     - 26,269
+     - 2,477
+     - 0
+     - 3,281.4
+   * - PED
+     - 40,040
+     - 6,329
+     - 80
+     - 20,398.8
+   * - OBS
+     - 196,636
+     - 31,300
+     - 59
+     - 33,456.3
+   * - LPM
+     - 3,691
+     - 551
+     - 23
+     - 8,092.4
+   * - MCR
+     - 8,962
+     - 2,138
+     - 1
+     - 1,484.5
+   * - top
+     - 1,911
+     - 327
+     - 0
+     - 273.2
+   * - all
+     - 477,416
+     - 76,804
+     - 230
+     - 111,412.5
+
+``make synth-lab`` fails on this commit, as it must: EM (49,772), PED (40,040) and OBS
+(196,636) are past the 40,000 cells aimed at. This netlist is the one of the gate-level test
+(section "Gate-level test"). The tables below are of earlier revisions.
+
 
 ``make synth-lab`` (RTL: commit 9a380cd with the work tree of the parser and the RAM map as
 this chapter describes them and the other units as they stood in the work tree at that
@@ -568,6 +693,64 @@ same work folder (stream-out, final report, check) and passed: 0 router DRC viol
 +87.8 ps (slow) and +19.1 ps (fast). The resolver of that run was not started (the loop stops
 at a failing unit), so it has no layout figure.
 
+The prefix engine was next (``make pnr PNR_UNITS="lpm rsv qm sch"`` with ``JOBS=4`` on a copy of
+commit c584061; the layout is of that commit's RTL, and later changes to the prefix engine
+are not in it). Synthesis to global routing took a few minutes: 3,635 cells, 551 flip-flops, 23
+macros (8,083.2 um2); after clock-tree synthesis worst setup slack +552.7 ps, after global
+routing +538.0 ps (slow corner, no failing endpoint; worst path from a tile-select register of
+trie level 2 into the level-3 RAM, 15 cells), no hold violation, no routing overflow (4.2
+percent of the routing resources, 4,961 nets, 64,697 um). Detailed routing (first run): 865,
+84, 32, 3 and 3 violations after the first five passes, when the kernel stopped the router
+for lack of memory after 42 minutes (5.9 GB; the machine's 24 GB were taken by the other
+builds of the same hours). The layout was restarted from global routing with 4, 3 and then 2
+threads for the flow; the first two restarts were stopped the same way (at 2.3 GB after 7
+minutes and at 4.2 GB after 24 minutes of the routing step); the third (2 threads) was
+stopped the same way at 4.6 GB after 53 minutes of the routing step, at 70 percent of the
+router's first pass (251 violations). The prefix engine therefore has no routed figure, no
+router DRC count and no sign-off check in this revision; up to global routing it has no
+negative setup slack and no hold violation. The resolver, queue manager and
+scheduler of the same command were not reached (the loop stops at a failing unit).
+
+
+Gate-level test, ``make gls``
+-----------------------------
+
+The testbench (``dv/gls/ita_gls_tb.sv``, section "How the figures are made") was first run
+on the RTL of Lab-min with Verilator (``--binary --timing``, the RTL file list and the RAM
+wrappers' behavioural models; a check of the testbench, not a gate-level figure): it passes
+in 4,415 core cycles (init done read at core cycle 1,328 after 39 reads, the tables written
+in 2,253 core cycles, the four egress frames byte for byte). A copy of the testbench whose MAC
+entry points to port 3 while the expected frames stay on port 2 (a deliberate test bug, in a
+copy) fails there with 7 errors (a frame where none is expected, a missing frame, and the
+flood's copy on port 2 compared with the unicast frame expected first).
+
+The gate-level run, ``make gls``, on the netlist of ``make synth-lab`` of this revision (RTL
+of commit c584061, 477,416 cells, table "Lab-min per unit"), Icarus Verilog 13, on the
+loaded machine of "Hierarchical synthesis": compile 16 minutes (peak memory 4.8 GB), run
+3,864 seconds for the 4,415 core cycles of the test (1.1 core cycles per second of wall
+clock, about 6 per second of CPU time; 7.06 us simulated). The test fails, with 2 errors,
+both from the X checks; everything else passes:
+
+* From X through reset: the init sweep ends as in the RTL (``STATUS.INIT_DONE`` read at core
+  cycle 1,328 after 39 reads), ``ID`` reads right, every table write is answered OKAY (2,253
+  core cycles), the known-unicast frame leaves on port 2 only and the flooded frame on ports
+  0, 2 and 3, all four byte for byte as the specification gives them, nothing on port 1 or
+  the trap port, and the run ends on the same core cycle as the RTL run (4,415).
+* Known-output checks, failed: from the first checked cycle after reset (core cycle 29) the
+  valids, readies, the AXI4-Lite responses and ``o_irq`` are 0 or 1, but ``o_tx_tlast`` and
+  ``o_tx_tuser`` of all four MAC ports and ``o_trap_tlast`` and ``o_trap_tuser`` are X (with
+  their ``tvalid`` 0); once the init sweep is done an output is still X (the run printed the
+  first five X cycles and counted the rest; which outputs held X after the sweep was not
+  printed: the lines that name each X output port were added to the testbench after this
+  run, as was the flush of its progress lines; its checks are unchanged and it was not run
+  again). The dispatcher's and the trap stream's last and abort bits, and the data words
+  with them, come from registers that are not reset (datapath registers with enables, as
+  the coding standard has them) and are X until the first frame passes; the RTL simulation,
+  two-state, does not show it. The requirements ask that the netlist leave reset with every
+  control output known; for an AXI4-Stream ``tlast`` and ``tuser`` qualified by ``tvalid``,
+  this test counts them as control outputs, so the requirement is not met on this commit.
+  A known issue: ``make gls`` fails until those output bits are reset (or forced to 0 while
+  ``tvalid`` is 0) in the RTL.
 
 Units alone, Edge-switch configuration (commit ec10f9a)
 --------------------------------------------------------
@@ -682,7 +865,87 @@ Per unit:
 Edge-switch
 -----------
 
-Whole design, ``make synth``
+Hierarchical synthesis, ``make synth`` (this revision)
+   The targets of ``make synth`` were run one flow run at a time on the RTL of commit
+   c584061 (the units' RTL of this revision's start; units that other work of this release
+   changes afterwards, among them EM, QM and OBS, are of that commit here), on a machine
+   shared with other builds (load average 30 to 37 on 8 cores, memory at its limit: the
+   kernel stopped three layout runs for memory in the same hours). Done: the top level with
+   every unit a black box (``make synth-edge-top``, 6 seconds of synthesis) and six of the
+   twelve units (``make synth-edge-unit-<unit>``); each line below is that unit's own run
+   (``syn/hier_table.sh``; cells with macros, area in um2 with the macros; synthesis time of
+   the flow's Yosys step, wall clock on the loaded machine):
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Unit
+        - Cells
+        - Flip-flops
+        - Macros
+        - Area
+        - Synthesis
+      * - CTL
+        - 6,453
+        - 1,392
+        - 0
+        - 976.6
+        - 18 s
+      * - PRS
+        - 64,139
+        - 12,925
+        - 0
+        - 9,569.9
+        - 23 min 43 s
+      * - RSV
+        - 18,042
+        - 3,418
+        - 36
+        - 12,413.9
+        - 1 min 1 s
+      * - LPM
+        - 11,720
+        - 647
+        - 199
+        - 187,030.7
+        - 1 min 44 s
+      * - MCR
+        - 11,316
+        - 2,185
+        - 16
+        - 6,007.0
+        - 1 min 22 s
+      * - SCH
+        - 94,778
+        - 8,618
+        - 0
+        - 11,685.0
+        - 21 min 47 s
+      * - top
+        - 1,947
+        - 343
+        - 0
+        - 279.6
+        - 6 s
+
+   Not run in this revision: the units ING, EM, BM, QM, PED and OBS (the largest, 94,000 to
+   190,000 cells in their earlier runs alone, sections below; the flow time went to the
+   Lab-min layout and the gate-level test), and therefore not ``make synth-sta``: the
+   assembled Edge-switch has no timing report yet, no WNS or TNS per clock, no list of the
+   paths that cross units, and ``make synth`` has not passed. The timing step was run once
+   on a part of the design to check the scripts (top netlist with CTL, SCH, MCR, LPM and RSV
+   linked, the other units empty black boxes; a check of the scripts, not a figure of the
+   switch): it linked the netlists by the unit module names, wrote every report and showed
+   what the figures before placement will be made of: the worst core-clock path runs from
+   the resolver's table-init flag ``u_tables.init_busy_r`` through one inverter driving 924
+   loads (29.4 ns of slew-limited delay, unbuffered) to the write data of a flop-array
+   table, slack -34,274.6 ps. Nets of that fanout are buffered by the layout; the summary
+   therefore also gives the worst slack of the searched paths whose largest net has at
+   most 64 loads. The target fails on the negative worst slack all the same. The make
+   synth target now also refuses a unit instance that no netlist defines (OpenSTA would
+   link it as an empty black box and time around it).
+
+Whole design in one run, ``make synth`` of the earlier revisions
    The run of this release (RTL: commit 9a380cd with the work tree as it stood at its start,
    before the RAM map's register-file branch, the parser change and the clock-domain rules of
    this chapter; the prefix engine and the replicator were not yet in the top level) finished
@@ -948,7 +1211,12 @@ placement at commit ec10f9a (+330.4 ps, before the register-file packing); it mi
 What was not run, and misses
 ----------------------------
 
-* The whole-design timing step of ``make synth`` (Edge-switch): see the Edge-switch section.
+* ``make synth`` (Edge-switch, hierarchical): six of the twelve units and the top level were
+  synthesized in this revision; ING, EM, BM, QM, PED and OBS were not, so the timing step
+  ``make synth-sta`` of the assembled switch was not run and ``make synth`` has not passed
+  (section "Hierarchical synthesis"). Before placement its worst paths are set by unbuffered
+  nets of several hundred loads (the partial check there); whether the assembled switch
+  meets 625 MHz after synthesis is not known. The earlier runs in one flow run:
   On commit 0d29575 ``make synth`` stopped at the flow's memory check on the dispatcher
   editor's 4,608-bit register array (corrected since). Two attempts are recorded there; it was
   not run again on commit 5a8e4fb or later (the machine's flow time went to the unit
@@ -965,26 +1233,18 @@ What was not run, and misses
   Edge-switch unit other than the parser and the resolver (commit ec10f9a) has a placed
   figure: the aim of every core unit placed at 625 MHz without negative setup slack is
   missed.
-* ``make pnr`` of the Lab-min units other than the parser (the parser passed it on commit
-  5a8e4fb, section "Lab-min layout"): they follow at release. EM and OBS
-  are past the 40,000 cells aimed at after this revision's reductions (EM 49,762, OBS 166,037
-  with the counter-bank changes; section "Lab-min units alone, commit 5a8e4fb and the later
-  work"); ING and PED are now within it. OBS, MCR and CTL now have unit wrappers
-  and ``PNR_UNITS`` lists all twelve units by default; the wrappers of EM (whose unit's
-  ports had changed, so that ``make synth-unit UNIT=em`` did not elaborate) and PED (two
-  ports missing) were brought up to date; the aggregator's wrapper declared the bulk
-  drop-event output with the narrower single-event type, so that synthesis of the unit alone
-  dropped its upper bits (corrected before the runs of "Lab-min units alone"), and the
-  wrappers of ING, RSV and BM now bring out the packet-trace taps of the work tree. The MCR
-  and CTL wrappers ran through synthesis
-  alone in Lab-min on commit 0d29575 (``make synth-unit UNIT=mcr UNIT_STEP=synth
-  ITA_CFG=lab``: 8,919 cells, 2,138 flip-flops, 1 macro, 1,479.0 um2; ``UNIT=ctl``: 6,284,
-  1,316, 0, 943.0). The OBS runs of "Lab-min units alone" used the wrapper with the unit's
-  ports of commit 0d29575; the wrapper as it stands has the work tree's ports (capture buffer,
-  tracer) and was only elaborated (Yosys ``read_slang``), not synthesized. None of the units
-  other than the parser has been through ``make pnr``.
-* The gate-level test of Lab-min's synthesized netlist (one top-level test in Icarus, leaving
-  reset with every control output known) was not run.
+* ``make pnr`` (Lab-min, unit by unit; section "Lab-min layout"): the parser, the control
+  unit and the replicator have passed it. The prefix engine reached detailed routing four
+  times and each time the kernel stopped the router for lack of memory on the shared
+  machine (no routed figure). The resolver, queue manager, scheduler,
+  buffer manager, aggregator and dispatcher were not laid out in this revision (the flow time
+  went to the prefix engine's restarts); EM (49,772 cells) and OBS (196,636) are past the
+  40,000 cells aimed at and were not laid out. The requirement of ``make pnr`` on every unit
+  is not met yet.
+* The gate-level test (``make gls``): run once on commit c584061's netlist; it fails on the
+  X checks (the MAC ports' and the trap stream's ``tlast`` and ``tuser`` are X after reset
+  while their ``tvalid`` is 0; the frames and the init sweep pass), section "Gate-level test".
+  The netlist of that run has OBS at 196,636 cells; a later, smaller netlist was not run.
 * The die sizing for pins (``syn/unit/floorplan_pins.tcl``) ran for PRS (1,138 pins), ING
   (1,819 pins) and SCH (1,429 pins), none of them pin-limited now: SCH, whose placement failed
   at pin placement before (1,405 ports on a die sized for 1,968 cells), has grown to 74,455

@@ -212,22 +212,42 @@ module ita_gls_tb;
   reg ctl_check = 1'b0;
   reg data_check = 1'b0;
   integer ctl_bad = 0;
+  integer x_first = -1;
+  integer x_last = -1;
   always @(negedge core_clk) begin
-    if (ctl_check && ((^ctl_tx) === 1'bx || (^ctl_cpu) === 1'bx)) begin
-      if (ctl_bad < 5)
-        $display(
-            "gls: ERROR at core cycle %0d: control output X or Z: tx %b cpu %b",
-            core_cycles,
-            ctl_tx,
-            ctl_cpu
-        );
-      ctl_bad = ctl_bad + 1;
-    end
-    if (data_check && (^data_out) === 1'bx) begin
-      if (ctl_bad < 5) $display("gls: ERROR at core cycle %0d: data output X or Z", core_cycles);
+    if ((ctl_check && ((^ctl_tx) === 1'bx || (^ctl_cpu) === 1'bx)) ||
+        (data_check && (^data_out) === 1'bx)) begin
+      if (ctl_bad < 5) begin
+        $display("gls: ERROR at core cycle %0d: output X or Z: tx %b cpu %b data %0s", core_cycles,
+                 ctl_tx, ctl_cpu, ((^data_out) === 1'bx) ? "X" : "known");
+        x_report();
+      end
+      if (x_first < 0) x_first = core_cycles;
+      x_last  = core_cycles;
       ctl_bad = ctl_bad + 1;
     end
   end
+
+  // Names the output ports that hold an X or Z bit now.
+  task x_report;
+    integer p;
+    begin
+      for (p = 0; p < NP; p = p + 1) begin
+        if (tx_tvalid[p] === 1'bx || tx_tvalid[p] === 1'bz) $display("gls:   o_tx_tvalid[%0d]", p);
+        if (tx_tlast[p] === 1'bx || tx_tlast[p] === 1'bz) $display("gls:   o_tx_tlast[%0d]", p);
+        if (tx_tuser[p] === 1'bx || tx_tuser[p] === 1'bz) $display("gls:   o_tx_tuser[%0d]", p);
+        if ((^tx_tdata[p*64+:64]) === 1'bx) $display("gls:   o_tx_tdata[%0d]", p);
+        if ((^tx_tkeep[p*8+:8]) === 1'bx) $display("gls:   o_tx_tkeep[%0d]", p);
+      end
+      if ((^{trap_tvalid, trap_tlast, trap_tuser}) === 1'bx)
+        $display("gls:   o_trap_tvalid/tlast/tuser %b%b%b", trap_tvalid, trap_tlast, trap_tuser);
+      if ((^{trap_tdata, trap_tkeep}) === 1'bx) $display("gls:   o_trap_tdata/tkeep");
+      if ((^{inj_tready, irq}) === 1'bx) $display("gls:   o_inj_tready/o_irq");
+      if ((^{awready, wready, bvalid, bresp, arready, rvalid, rresp}) === 1'bx)
+        $display("gls:   AXI4-Lite handshake or response");
+      if ((^rdata) === 1'bx) $display("gls:   o_axi_rdata");
+    end
+  endtask
 
   // -------------------------------------------------------------------------------------------
   // AXI4-Lite master (ctrl_clk, inputs driven on the falling edge)
@@ -549,9 +569,10 @@ module ita_gls_tb;
     // 3. Every output known
     @(posedge core_clk);
     data_check = 1'b1;
-    if ((^ctl_tx) === 1'bx || (^ctl_cpu) === 1'bx || (^data_out) === 1'bx)
+    if ((^ctl_tx) === 1'bx || (^ctl_cpu) === 1'bx || (^data_out) === 1'bx) begin
+      x_report();
       fail("an output is X or Z after the init sweep");
-    else $display("gls: every output port is 0 or 1 at core cycle %0d", core_cycles);
+    end else $display("gls: every output port is 0 or 1 at core cycle %0d", core_cycles);
 
     // 4. Tables
     t0 = core_cycles;
@@ -579,7 +600,11 @@ module ita_gls_tb;
     send_and_wait(1);
     check_counts("unknown unicast flood");
 
-    if (ctl_bad != 0) fail("outputs with X or Z (above)");
+    if (ctl_bad != 0) begin
+      $display("gls: outputs with X or Z on %0d core cycles, first %0d, last %0d", ctl_bad,
+               x_first, x_last);
+      fail("outputs with X or Z (above)");
+    end
     $display("gls: %0d core cycles", core_cycles);
     if (errors == 0) $display("gls: PASS");
     else $display("gls: FAIL (%0d errors)", errors);
