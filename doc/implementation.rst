@@ -241,8 +241,8 @@ memory 1.4 GB), writing the database 15 minutes. Per-unit table (``syn/unit_tabl
 
 ``make synth-lab`` fails on this commit, as it must: EM (49,772), PED (40,040) and OBS
 (196,636) are past the 40,000 cells aimed at. This netlist is the one of the gate-level test
-(section "Gate-level test"). Its timing step (``make synth-lab-sta``) was stopped after 10
-minutes to free memory for the layout and the gate-level run: there is no timing figure of
+(section "Gate-level test"). Its timing step (``make synth-lab-sta``) was stopped before it finished,
+to free memory for the layout and the gate-level run: there is no timing figure of
 this netlist (section "Lab-min whole-design timing after synthesis" is of an earlier
 revision). The tables below are of earlier revisions.
 
