@@ -241,8 +241,8 @@ memory 1.4 GB), writing the database 15 minutes. Per-unit table (``syn/unit_tabl
 
 ``make synth-lab`` fails on this commit, as it must: EM (49,772), PED (40,040) and OBS
 (196,636) are past the 40,000 cells aimed at. This netlist is the one of the gate-level test
-(section "Gate-level test"). Its timing step (``make synth-lab-sta``) was stopped before it finished,
-to free memory for the layout and the gate-level run: there is no timing figure of
+(section "Gate-level test"). Its timing step (``make synth-lab-sta``) was stopped before it
+finished, to free memory for the layout and the gate-level run: there is no timing figure of
 this netlist (section "Lab-min whole-design timing after synthesis" is of an earlier
 revision). The tables below are of earlier revisions.
 
@@ -874,7 +874,7 @@ Hierarchical synthesis, ``make synth`` (this revision)
    changes afterwards, among them EM, QM and OBS, are of that commit here), on a machine
    shared with other builds (load average 30 to 37 on 8 cores, memory at its limit: the
    kernel stopped three layout runs for memory in the same hours). Done: the top level with
-   every unit a black box (``make synth-edge-top``, 6 seconds of synthesis) and six of the
+   every unit a black box (``make synth-edge-top``, 6 seconds of synthesis) and seven of the
    twelve units (``make synth-edge-unit-<unit>``); each line below is that unit's own run
    (``syn/hier_table.sh``; cells with macros, area in um2 with the macros; synthesis time of
    the flow's Yosys step, wall clock on the loaded machine):
@@ -912,6 +912,12 @@ Hierarchical synthesis, ``make synth`` (this revision)
         - 199
         - 187,030.7
         - 1 min 44 s
+      * - EM
+        - 88,706
+        - 6,465
+        - 514
+        - 151,323.7
+        - 13 min 59 s
       * - MCR
         - 11,316
         - 2,185
@@ -931,8 +937,8 @@ Hierarchical synthesis, ``make synth`` (this revision)
         - 279.6
         - 6 s
 
-   Not run in this revision: the units ING, EM, BM, QM, PED and OBS (the largest, 94,000 to
-   190,000 cells in their earlier runs alone, sections below; the flow time went to the
+   Not run in this revision: the units ING, BM, QM, PED and OBS (the largest: ING 188,353, QM
+   146,556, BM 150,995 and PED 180,025 cells in their earlier runs alone, sections below; the flow time went to the
    Lab-min layout and the gate-level test), and therefore not ``make synth-sta``: the
    assembled Edge-switch has no timing report yet, no WNS or TNS per clock, no list of the
    paths that cross units, and ``make synth`` has not passed. The timing step was run once
@@ -1214,8 +1220,8 @@ placement at commit ec10f9a (+330.4 ps, before the register-file packing); it mi
 What was not run, and misses
 ----------------------------
 
-* ``make synth`` (Edge-switch, hierarchical): six of the twelve units and the top level were
-  synthesized in this revision; ING, EM, BM, QM, PED and OBS were not, so the timing step
+* ``make synth`` (Edge-switch, hierarchical): seven of the twelve units and the top level were
+  synthesized in this revision; ING, BM, QM, PED and OBS were not, so the timing step
   ``make synth-sta`` of the assembled switch was not run and ``make synth`` has not passed
   (section "Hierarchical synthesis"). Before placement its worst paths are set by unbuffered
   nets of several hundred loads (the partial check there); whether the assembled switch
