@@ -938,8 +938,8 @@ Hierarchical synthesis, ``make synth`` (this revision)
         - 6 s
 
    Not run in this revision: the units ING, BM, QM, PED and OBS (the largest: ING 188,353, QM
-   146,556, BM 150,995 and PED 180,025 cells in their earlier runs alone, sections below; the flow time went to the
-   Lab-min layout and the gate-level test), and therefore not ``make synth-sta``: the
+   146,556, BM 150,995 and PED 180,025 cells in their earlier runs alone, sections below; the
+   flow time went to the Lab-min layout and the gate-level test), and therefore not ``make synth-sta``: the
    assembled Edge-switch has no timing report yet, no WNS or TNS per clock, no list of the
    paths that cross units, and ``make synth`` has not passed. The timing step was run once
    on a part of the design to check the scripts (top netlist with CTL, SCH, MCR, LPM and RSV
