@@ -33,7 +33,8 @@ RTL_F := rtl/ita_esw.f
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test elab formal mutants corpus \
-  corpus-check clean synth synth-lab synth-lab-sta synth-unit pnr cover-points coverage
+  corpus-check clean synth synth-sta synth-edge-top synth-lab synth-lab-sta synth-unit pnr \
+  gls cover-points coverage
 all: lint sw test elab
 
 # ---------------------------------------------------------------------------------------------
@@ -249,14 +250,15 @@ endef
 
 # Slow-corner setup timing of a whole-design netlist with the paths that cross units
 # (syn/synth_sta.tcl, OpenSTA): $(1) settings folder, $(2) top module. Fails on a missing
-# report and on a negative worst slack.
+# report and on a negative worst slack. $(3): the netlists to read (default: the flow's
+# synthesized netlist of the design).
 define SYNTH_STA
 	@command -v $(STA) >/dev/null || { echo "$@: FAILED: OpenSTA ($(STA)) not found"; exit 1; }
 	@d=$(abspath $(BUILD))/flow/$(1); r=$$d/results/asap7/$(2)/ita; \
 	rm -rf $$d/sta; \
 	libs=$$($(call FLOW,$(1)) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p'); \
 	[ -n "$$libs" ] || { echo "$@: FAILED: the flow gave no library list"; exit 1; }; \
-	ITA_LIBS="$$libs" ITA_NETLIST=$$r/1_2_yosys.v ITA_TOP=$(2) \
+	ITA_LIBS="$$libs" ITA_NETLIST="$(or $(3),$$r/1_2_yosys.v)" ITA_TOP=$(2) \
 	  ITA_SDC=$(abspath syn/ita_esw.sdc) ITA_OUT=$$d/sta ITA_NPATHS=$(SYNTH_NPATHS) \
 	  $(STA) -no_init -no_splash -exit syn/synth_sta.tcl > $$d/sta.log 2>&1; \
 	for f in timing.rpt cross.rpt summary.txt; do \
@@ -268,12 +270,51 @@ define SYNTH_STA
 	awk -v ws=$$ws 'BEGIN { exit !(ws + 0 < 0) }' && { echo "$@: negative worst slack"; exit 1; }; true
 endef
 
-# make synth: the Edge-switch whole design through synthesis (each unit its own module), the
-# per-unit table and the slow-corner timing of the netlist.
-synth:
-	$(call FLOW,edge) synth
-	$(call UNIT_TABLE,edge,ita_esw_edge)
-	$(call SYNTH_STA,edge,ita_esw_edge)
+# make synth: the Edge-switch synthesized hierarchically (the architecture's closure
+# decisions): each unit of SYNTH_UNITS in its own flow run (syn/unit/config.mk with ITA_CFG =
+# edge, the unit's wrapper as top, work folder $(BUILD)/flow/edge_units), the top level in
+# one more run with every unit a black box (syn/edge/config.mk, work folder
+# $(BUILD)/flow/edge), then the per-unit table (syn/hier_table.sh) and one OpenSTA run
+# (syn/synth_sta.tcl) that links the top netlist with every unit's netlist and times the
+# assembled switch against syn/ita_esw.sdc at the slow corner. The flow runs are separate
+# targets, so make -j2 synth runs two of them side by side; a unit whose sources did not
+# change is not synthesized again. Fails on a missing netlist, a missing report section and
+# a negative worst slack.
+SYNTH_UNITS := ctl ing prs rsv lpm em bm mcr qm sch ped obs
+EDGE_UNIT_WORK = $(abspath $(BUILD))/flow/edge_units
+EDGE_UNIT_NET = $(EDGE_UNIT_WORK)/results/asap7/ita_unit_$(1)/ita/1_2_yosys.v
+EDGE_TOP_DIR = $(abspath $(BUILD))/flow/edge
+EDGE_TOP_NET = $(EDGE_TOP_DIR)/results/asap7/ita_esw_edge/ita/1_2_yosys.v
+
+synth-edge-top:
+	$(call FLOW,edge) $(EDGE_TOP_NET)
+
+synth-edge-unit-%:
+	$(call FLOW,unit,edge_units) UNIT=$* ITA_CFG=edge $(call EDGE_UNIT_NET,$*)
+
+synth: synth-edge-top $(addprefix synth-edge-unit-,$(SYNTH_UNITS))
+	$(MAKE) --no-print-directory synth-sta
+
+# The table and the timing step of make synth alone, on the netlists that the flow runs
+# left. Each unit's netlist is copied with its wrapper's module (ita_unit_<unit>, whose
+# ports are the unit's) renamed to the unit's module (ita_<unit>), the cell type of the
+# unit's instance in the top netlist.
+synth-sta:
+	@syn/hier_table.sh $(EDGE_UNIT_WORK) \
+	  $(EDGE_TOP_DIR)/reports/asap7/ita_esw_edge/ita/synth_stat.txt \
+	  $(SYNTH_UNITS) > $(EDGE_TOP_DIR)/units.txt || { cat $(EDGE_TOP_DIR)/units.txt; \
+	  echo "$@: FAILED: per-unit table"; exit 1; }; cat $(EDGE_TOP_DIR)/units.txt
+	@rm -rf $(EDGE_TOP_DIR)/netlists && mkdir -p $(EDGE_TOP_DIR)/netlists; \
+	for u in $(SYNTH_UNITS); do \
+	  n=$(call EDGE_UNIT_NET,$$u); \
+	  [ -s $$n ] || { echo "$@: FAILED: $$n missing"; exit 1; }; \
+	  sed "s/^module ita_unit_$$u(/module ita_$$u(/" $$n > $(EDGE_TOP_DIR)/netlists/ita_$$u.v; \
+	  grep -q "^module ita_$$u(" $(EDGE_TOP_DIR)/netlists/ita_$$u.v \
+	    || { echo "$@: FAILED: no module ita_unit_$$u in $$n"; exit 1; }; \
+	done; \
+	[ -s $(EDGE_TOP_NET) ] || { echo "$@: FAILED: $(EDGE_TOP_NET) missing"; exit 1; }; \
+	cp $(EDGE_TOP_NET) $(EDGE_TOP_DIR)/netlists/ita_esw_edge.v
+	$(call SYNTH_STA,edge,ita_esw_edge,$(EDGE_TOP_DIR)/netlists/ita_*.v)
 
 # make synth-lab: Lab-min whole design through synthesis, its per-unit table and its timing
 # (as make synth); fails when a unit is past $(UNIT_CELLS_MAX) cells, the size up to which
@@ -288,6 +329,46 @@ synth-lab:
 
 synth-lab-sta:
 	$(call SYNTH_STA,lab,ita_esw_lab)
+
+# make gls: the gate-level test of Lab-min (dv/gls/ita_gls_tb.sv): the netlist that make
+# synth-lab leaves in its result folder, the project's RAM macro models (syn/ram/models) and
+# the platform's standard-cell models (verilog/stdcell: the RVT files and empty.v) in Icarus
+# Verilog, from X through reset, the init sweep, table writes and bridged frames. Icarus 13
+# or later: the platform's sequential cells connect their data and clock through the delayed
+# signals of their timing checks, which Icarus drives from version 13 on (version 12, the
+# Debian package, leaves them undriven and every flip-flop at X). The target installs the
+# Debian package when no iverilog is found and fails on an older version, a missing netlist
+# or model, and a run without "gls: PASS" as its last line. It does not run synthesis itself
+# (make synth-lab first).
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_NETLIST = $(abspath $(BUILD))/flow/lab/results/asap7/ita_esw_lab/ita/1_2_yosys.v
+GLS_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+gls:
+	@command -v $(IVERILOG) >/dev/null || { echo "gls: no $(IVERILOG): installing iverilog"; \
+	  apt-get update -qq && apt-get install -y -qq iverilog >/dev/null; } \
+	  || { echo "gls: FAILED: iverilog missing"; exit 1; }
+	@v=$$($(IVERILOG) -V 2>&1 | sed -n 's/^Icarus Verilog version \([0-9]*\)\..*/\1/p'); \
+	[ -n "$$v" ] && [ "$$v" -ge 13 ] || { echo "gls: FAILED: Icarus Verilog 13 or later needed" \
+	  "(found: $$($(IVERILOG) -V 2>&1 | head -n 1))"; exit 1; }
+	@[ -n "$(FLOW_HOME)" ] || { echo "gls: FAILED: FLOW_HOME is not set"; exit 1; }
+	@[ -s $(GLS_NETLIST) ] || { echo "gls: FAILED: $(GLS_NETLIST) missing (make synth-lab)"; \
+	  exit 1; }
+	@for f in $(wildcard $(GLS_CELLS)/*RVT*.v) $(GLS_CELLS)/empty.v \
+	  $(wildcard syn/ram/models/*.v); do \
+	  [ -s $$f ] || { echo "gls: FAILED: $$f missing"; exit 1; }; done; \
+	ls $(GLS_CELLS)/*RVT*.v >/dev/null && ls syn/ram/models/*.v >/dev/null \
+	  || { echo "gls: FAILED: cell or RAM models missing"; exit 1; }
+	@mkdir -p $(BUILD)/gls
+	$(IVERILOG) -g2012 -s ita_gls_tb -o $(BUILD)/gls/ita_gls_tb.vvp dv/gls/ita_gls_tb.sv \
+	  $(GLS_NETLIST) syn/ram/models/*.v $(GLS_CELLS)/*RVT*.v $(GLS_CELLS)/empty.v \
+	  > $(BUILD)/gls/compile.log 2>&1 || { tail -n 20 $(BUILD)/gls/compile.log; \
+	  echo "gls: FAILED: compile"; exit 1; }
+	@s=$$(date +%s); $(VVP) -n $(BUILD)/gls/ita_gls_tb.vvp > $(BUILD)/gls/run.log 2>&1; \
+	rc=$$?; grep '^gls:' $(BUILD)/gls/run.log; \
+	echo "gls: run time $$(( $$(date +%s) - s )) s"; \
+	[ $$rc -eq 0 ] && [ "$$(grep '^gls:' $(BUILD)/gls/run.log | tail -n 1)" = "gls: PASS" ] \
+	  || { echo "gls: FAILED (log $(BUILD)/gls/run.log)"; exit 1; }
 
 # make pnr: the unit-by-unit layout of Lab-min, one settings file (syn/unit/config.mk with
 # ITA_CFG = lab) and one SDC (syn/unit/ita_unit.sdc) for every unit, each through detailed

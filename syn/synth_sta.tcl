@@ -1,9 +1,10 @@
-# Setup timing of a whole-design synthesized netlist at the slow corner (make synth), read
-# by OpenSTA with the hierarchy that synthesis kept (each unit's top, keep_units.tcl, and in
-# make synth the large submodules kept inside the units; a cell's unit is the unit instance
-# its name lies below).
-# Environment: ITA_LIBS (slow-corner libraries, macros included), ITA_NETLIST, ITA_TOP,
-# ITA_SDC, ITA_OUT (report folder), ITA_NPATHS (endpoints searched for unit crossings).
+# Setup timing of a synthesized design at the slow corner, read by OpenSTA with its hierarchy:
+# in make synth the top netlist and one netlist per unit (hierarchical synthesis, each unit
+# its own flow run), in make synth-lab the whole-design netlist with each unit's top kept
+# as its own module (keep_units.tcl). A cell's unit is the unit instance its name lies below.
+# Environment: ITA_LIBS (slow-corner libraries, macros included), ITA_NETLIST (netlist files
+# or glob patterns, each must match), ITA_TOP, ITA_SDC, ITA_OUT (report folder), ITA_NPATHS
+# (endpoints searched for unit crossings).
 #
 # Before placement the netlist has no wire delay and no buffering: a net with many loads
 # (a reset tree, a RAM address to many macro tiles) has the slew of one gate driving every
@@ -13,7 +14,8 @@
 # path line gives the largest fanout on its path so that an unbuffered net can be told.
 #
 # Reports: timing.rpt (WNS, TNS, worst slack, the worst paths of each clock), cross.rpt
-# (paths whose logic lies in more than one unit, the named crossings), summary.txt.
+# (paths whose logic lies in more than one unit, the named crossings), summary.txt (worst
+# slack and TNS of the design, then WNS, TNS and worst slack per clock).
 foreach v {ITA_LIBS ITA_NETLIST ITA_TOP ITA_SDC ITA_OUT ITA_NPATHS} {
   if {![info exists ::env($v)]} {
     error "synth_sta: $v not set"
@@ -22,8 +24,20 @@ foreach v {ITA_LIBS ITA_NETLIST ITA_TOP ITA_SDC ITA_OUT ITA_NPATHS} {
 foreach lib $::env(ITA_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(ITA_NETLIST)
+foreach pat $::env(ITA_NETLIST) {
+  foreach f [lsort [glob $pat]] {
+    read_verilog $f
+  }
+}
 link_design $::env(ITA_TOP)
+# A unit instance whose module no netlist defined would be linked as an empty black box
+# (OpenSTA only warns): every instance of a unit module must hold cells.
+foreach inst [get_cells -quiet u_esw*] {
+  set ref [get_property $inst ref_name]
+  if {[string match ita_* $ref] && [llength [get_cells -quiet [get_full_name $inst]/*]] == 0} {
+    error "synth_sta: unit instance [get_full_name $inst] ($ref) has no cells: netlist missing"
+  }
+}
 read_sdc $::env(ITA_SDC)
 
 # Reset trees out of this report (see the header).
@@ -93,6 +107,9 @@ puts $fh "Paths with logic in more than one unit, of the worst path to each of t
   combinational cells, cells on the path, largest fanout, startpoint, endpoint."
 set ncross 0
 set chains [dict create]
+set fanout_max 64
+set low_fo_ws none
+set low_fo_path none
 foreach pe $ends {
   set path [$pe path]
   set pins [lreverse [$path pins]]
@@ -124,6 +141,13 @@ foreach pe $ends {
       }
     }
   }
+  # Worst slack of the paths without a net of more than fanout_max loads (nets that the
+  # layout buffers; before placement they have the slew of one gate driving every load).
+  set fo [ita_max_fanout $path]
+  if {$fo <= $fanout_max && ($low_fo_ws eq "none" || [$pe slack] * 1e12 < $low_fo_ws)} {
+    set low_fo_ws [expr {[$pe slack] * 1e12}]
+    set low_fo_path "$start -> $end"
+  }
   if {[llength [lsort -unique $chain]] >= 2} {
     incr ncross
     set slack [format %.1f [expr {[$pe slack] * 1e12}]]
@@ -131,8 +155,7 @@ foreach pe $ends {
     if {![dict exists $chains $key] || $slack < [lindex [dict get $chains $key] 0]} {
       dict set chains $key [list $slack $start $end]
     }
-    puts $fh [format "%9s %-20s %3d %5d %s -> %s" $slack $key $ncell [ita_max_fanout $path] \
-      $start $end]
+    puts $fh [format "%9s %-20s %3d %5d %s -> %s" $slack $key $ncell $fo $start $end]
   }
 }
 puts $fh "\nWorst slack per unit chain:"
@@ -163,4 +186,31 @@ puts $fh [format "worst_slack_ps %.1f" $ws]
 puts $fh [format "tns_ps %.1f" [total_negative_slack -max]]
 puts $fh "endpoints_searched [llength $ends]"
 puts $fh "cross_unit_paths $ncross"
+if {$low_fo_ws eq "none"} {
+  puts $fh "worst_slack_fanout_le_${fanout_max}_ps none"
+} else {
+  puts $fh [format "worst_slack_fanout_le_%d_ps %.1f (%s)" $fanout_max $low_fo_ws $low_fo_path]
+}
+# Per clock (the path group of its capture clock): worst slack and total negative slack over
+# the endpoints of the group (one path per endpoint). A clock without a timed path is listed
+# with "none".
+puts $fh "clocks [llength [all_clocks]]"
+foreach clk [all_clocks] {
+  set name [get_name $clk]
+  set worst [find_timing_paths -path_delay max -path_group $name -group_path_count 1]
+  if {[llength $worst] == 0} {
+    puts $fh [format "clock %s wns_ps none tns_ps none failing_endpoints 0" $name]
+    continue
+  }
+  set ws_c [expr {[[lindex $worst 0] slack] * 1e12}]
+  set neg [find_timing_paths -path_delay max -path_group $name -group_path_count 1000000 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0]
+  set tns_c 0.0
+  foreach pe $neg {
+    set tns_c [expr {$tns_c + [$pe slack] * 1e12}]
+  }
+  puts $fh [format "clock %s wns_ps %.1f tns_ps %.1f failing_endpoints %d" $name \
+    [expr {min($ws_c, 0.0)}] $tns_c [llength $neg]]
+  puts $fh [format "clock %s worst_slack_ps %.1f" $name $ws_c]
+}
 close $fh
