@@ -15,6 +15,8 @@ it says so.
    prs
    em
    lpm
+   acl
+   fhash
    rsv
    bm
    qm
