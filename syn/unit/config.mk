@@ -4,7 +4,7 @@
 # the top is the unit's wrapper syn/unit/ita_unit_<unit>.sv, which instantiates the unit with
 # CFG = CFG_EDGE, or CFG_LAB when its parameter LAB is set; the constraints are
 # syn/unit/ita_unit.sdc. Settings otherwise as syn/edge/config.mk.
-ITA_UNITS = prs em lpm rsv qm sch ing bm ped obs mcr ctl
+ITA_UNITS = prs em lpm rsv qm sch ing bm ped obs mcr ctl acl fhash
 ifeq ($(filter $(UNIT),$(ITA_UNITS)),)
 $(error UNIT must be one of: $(ITA_UNITS))
 endif
