@@ -16,8 +16,9 @@ follow; the section "Not built yet" lists the rest.
 Files: ``ita_acl_pkg.sv`` (slot counts, key and action layouts, table ids, drop and trap
 codes, result and event types), ``ita_acl.sv`` (top: key forming, pipeline, action RAM,
 result), ``ita_acl_match.sv`` (the slot array: match flops, compare, pair rule),
-``ita_acl_prio.sv`` (one level of the priority tree), ``ita_acl_ta.sv`` (table access,
-staging register, commit, shadow RAMs, init sweep).
+``ita_acl_prio.sv`` (the three levels of the priority tree), ``ita_acl_ta.sv`` (table access,
+staging register, commit, shadow RAMs, init sweep), ``ita_acl_clk_gate.sv`` (the clock-gate
+technology wrapper of a slot's storage).
 
 Interfaces
 ----------
@@ -356,9 +357,9 @@ A write of index 1 or any index above 1 is refused.
 
 Service: every access is served by the unit's own flops and RAM ports: lookups never read
 the shadow RAMs, and a commit uses the action RAM's write port, which lookups never use. So
-table access claims no lookup slot. Responses, counted from the request pulse: a staging
-write, a configuration access or a refused access 2 cycles; a read of ``TBL_ACL_ENTRY`` 3
-cycles; a commit 8 cycles (the response leaves after the action RAM write, so the next commit
+table access claims no lookup slot. Responses, counted from the request pulse: 3 cycles for
+every access but a commit (staging write, read, configuration access, refused access); 8
+cycles for a commit (the response leaves after the action RAM write, so the next commit
 cannot overtake it). Accesses that arrive during the init sweep wait for its end. A new
 request while one is in service is not expected (the control unit has one access outstanding);
 one that arrives while another still waits for the init sweep replaces it.
@@ -413,10 +414,15 @@ The platform has no TCAM macro. Two implementations were weighed for the Edge-sw
    the old-or-new rule. Neither meets one lookup per cycle with updates under traffic at a
    smaller area.
 
-The flop design is chosen: its storage (about 0.45 um2 per bit with the write-enable
-multiplexer, the figure the RAM map uses) is 118,000 um2 for Edge-switch before the compare
-logic, of the order of the smaller SRAM option and without its update problem. Its cost is
-the cell count (section "Synthesis figures"). Each stored bit pair is kept as "key bit 0
+The flop design is chosen: its storage (about 0.45 um2 per bit with a write-enable
+multiplexer, the figure the RAM map uses; about 0.29 um2 for a flop alone) is 76,000 to
+118,000 um2 for Edge-switch before the compare logic, below the smaller SRAM option and
+without its update problem. Its cost is the cell count (section "Synthesis figures"). The
+storage flops of a slot change only at a commit of that slot, so each slot has a clock gate
+(``ita_acl_clk_gate``: the platform's integrated clock-gate cell in the ASAP7 flow, a model
+with the enable sampled at the falling clock edge and an AND elsewhere) instead of a
+write-enable multiplexer per flop; a slot's valid and upper-half bits stay on the ungated
+clock with their reset. Each stored bit pair is kept as "key bit 0
 matches" and "key bit 1 matches" (value/mask converted at the commit), so a bit compare is one
 AND-OR gate on the key bit and its complement; the 256 compares of a slot reduce in four
 64-bit chunks in cycle 1 and the chunks in cycle 2. An upper-half slot selects ``KU`` instead of
@@ -427,15 +433,57 @@ compare (a fan-out of 512 for a key bit, buffered), the compare and a 64-input A
 the priority levels are 8-input priority encoders with index multiplexers; the action RAM read
 of cycle 6 has its address registered. The figures measured are in the next section.
 
-A per-slot clock gate would remove the write-enable multiplexer of every storage flop (about a
-third of the cells); it needs a clock-gate cell behind a common technology wrapper, which the
-block does not have yet.
+The clock-gate wrapper belongs with the common cells' technology wrappers; it sits in the
+ACL's folder until the common cells take it over. Without it (a write-enable multiplexer per
+storage flop) the Lab-min unit synthesized to 58,683 cells (same target, on that earlier
+version) instead of the figure below.
 
 Synthesis figures
 -----------------
 
-Not yet measured in this chapter's first version; ``make synth-unit UNIT=acl UNIT_STEP=synth``
-(Edge-switch) and the same with ``ITA_CFG=lab`` (Lab-min) measure them.
+Measured with ``make synth-unit UNIT=acl UNIT_STEP=synth`` (Edge-switch) and the same with
+``ITA_CFG=lab`` (Lab-min): the unit alone through the flow's synthesis, ASAP7, figures as
+``syn/unit/summary.sh`` prints them (cells with the RAM macros, flip-flops, RAM macros, area
+of cells and macros). The unit flow's file list does not yet take the unit's own file list (section "Not
+built yet"); the runs passed it the unit's files in addition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - cells
+     - flip-flops
+     - RAM macros
+     - area (um2)
+   * - Lab-min (16 slots)
+     - 40,410
+     - 11,535
+     - 2
+     - 9,905.6
+   * - Edge-switch (512 slots)
+     - 711,279
+     - 268,154
+     - 10
+     - 152,981.8
+
+The RAM macros are the value/mask shadow, the control shadow and the action RAM (Lab-min: the
+value/mask shadow only; the others are flops there). Of the Edge-switch flip-flops 262,144
+are the slot storage; its 512 clock gates are cells of the count. The Lab-min unit stays
+within the 60,000 cells a unit of the unit-by-unit layout may have; it is just above the
+40,000 aimed at. Edge-switch is synthesized and timed, not laid out (the layout of a release is
+Lab-min's); the Edge-switch synthesis of the unit took 84 minutes of wall time on a loaded
+machine.
+
+Timing: ``make synth-unit UNIT=acl UNIT_STEP=floorplan ITA_CFG=lab`` (Lab-min, slow corner,
+after the floorplan, before placement: no placement wire delays, data pins only): no negative
+slack, worst slack 946.82 ps; the worst path runs from the table-access request input to the
+access-check register (7 cells). After placement, ``make synth-unit UNIT=acl UNIT_STEP=place
+ITA_CFG=lab`` (slow corner, detailed placement, estimated wire parasitics): no negative slack,
+worst slack 507.69 ps, from the commit sequence register to the control shadow (flops in
+Lab-min, 11 cells). Not routed, not run at the fast corner: no timing sign-off.
+
+Edge-switch timing was not measured: ``make synth-unit UNIT=acl UNIT_STEP=floorplan`` on the
+Edge-switch netlist did not finish within this work.
 
 Resolver precedence (proposal)
 ------------------------------
@@ -490,10 +538,10 @@ Assertions
 
 Fixed latency (a result exactly ``ACL_LATENCY`` cycles after each lookup, none without one);
 a hit's index below ``NSLOTS`` and a hit event exactly with each hit result; the priority
-tree's index points at a slot whose hit bit was set (checked at each level: the chosen input's
-hit bit is set and no lower input's); an upper-half bit only in odd slots; a commit with
-``ipv6`` only at an even slot; one access in service at a time; no access served during the
-init sweep; RAM addresses in range (the wrappers).
+tree's flag and index equal those of a linear scan of the hit vector three cycles before; an
+upper-half bit only in odd slots and only with the slot valid; a commit with ``ipv6`` only at
+an even slot and inside the table; no request while another access is in service; no access
+served during the init sweep; RAM addresses in range (the wrappers).
 
 Not built yet
 -------------
@@ -506,8 +554,31 @@ Not built yet
 * The per-entry hit counters in the observability unit; the trace record of the ACL stage.
 * The unit testbench and the reference model's ACL, written from this chapter by someone
   other than the designer.
+* The unit flow's settings do not add the unit's file list to the design files (the unit is
+  not in the design's file list); ``make synth-unit UNIT=acl`` needs that line.
+* The clock-gate wrapper is not yet among the common cells.
 
 Checks run
 ----------
 
-Filled in when the RTL is committed.
+* Verilator ``--lint-only -Wall`` and slang on the unit wrapper ``ita_unit_acl`` with
+  ``LAB`` = 0 and 1 (the shared package, the common cells and ``rtl/acl/acl.f``): clean.
+  Verible format check on every file of ``rtl/acl/``. ``make lint elab`` of the design: pass
+  (the unit is not in the design's file list; the format check covers its files).
+* A smoke bench of the designer (not part of the repository, not a substitute for the unit
+  testbench), in both configurations: refused accesses (an IPv6 commit at an odd slot, a slot
+  out of range, a read of word 5, a status write) answered with ``err``; the status word; a
+  default action; random commits (Lab-min 48, Edge-switch 200: one-slot and IPv6 entries,
+  some invalid, sparse random masks over the key of one of 16 flows, sometimes a flipped
+  value bit), each overwriting slots and pairs at random; read-back of value, mask and control
+  word of every slot (Lab-min) or of every 32nd (Edge-switch); 3,000 lookups, one per cycle,
+  against a linear lowest-index search of the bench's own copy of the table (Lab-min 710 hits,
+  Edge-switch 2,466); then 6,000 lookups, one per cycle, with 40 (Edge-switch 60) commits under
+  them, each result equal to that search before or after the commit in flight; every hit with
+  its hit event (index, bytes). Zero mismatches, concurrent assertions on; Lab-min also in
+  three runs from random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``).
+  The bench formed the key with the package's ``acl_key`` function, so the key layout itself
+  was not checked independently of the design; the old-or-new check accepts the old entry
+  even after a commit's response; reset under traffic and the init sweep with accesses
+  waiting were not run. A fault planted in a copy of the priority tree (the highest index
+  chosen) was caught by the bench (293 mismatches) and by the assertion ``a_index_lowest``.

@@ -11,7 +11,7 @@ This release builds the block and its unit-synthesis wrapper; it is not yet inst
 the top level, its table id is not yet routed by the control unit, and no unit uses its
 hashes yet (ECMP and LAG selection in the resolver come later).
 
-Files: ``ita_fhash_pkg.sv`` (uses, field list, message layout, CRC column tables, the mixing
+Files: ``ita_fhash_pkg.sv`` (uses, field list, message layout, CRC row tables, the mixing
 function, configuration layout), ``ita_fhash.sv`` (pipeline), ``ita_fhash_ta.sv``
 (configuration registers and their table access).
 
@@ -157,7 +157,7 @@ seed 0, not symmetric):
      - read 0, ignored on a write
 
 ``err`` = 1 for an index above 2 (nothing written). Read-and-clear has no effect. Every access
-is answered 2 cycles after its request; the block has no init sweep (its configuration is in
+is answered 2 cycles after its request (one access outstanding, as the bus defines); the block has no init sweep (its configuration is in
 reset flops) and never claims a lookup slot. A frame takes its use's whole configuration in
 one cycle (cycle 3), so a configuration write changes the hash of a frame either wholly or
 not at all.
@@ -170,7 +170,9 @@ is the XOR of each selected field's own contribution ``T_f * x_f`` (``T_f`` is t
 columns of the CRC matrix at its place in the message). The block computes every field's
 contribution once for both polynomials and, for the three pairs, also the contribution of the
 ordered values; each use then XORs the contributions that its ``sel``, ``sym`` and ``poly``
-pick. The column tables are constants computed at elaboration by functions of
+pick. Bit ``j`` of a contribution is the XOR of the field's message bits in row ``j`` of the
+CRC matrix (the ``j``-th bits of the columns ``x^(p+n) mod P(x)``); the row tables are
+constants computed at elaboration by functions of
 ``ita_fhash_pkg`` (no generated file); they follow from the CRC definition above.
 
 .. list-table::
@@ -183,7 +185,7 @@ pick. The column tables are constants computed at elaboration by functions of
    * - 1
      - pair comparisons (48, 128 and 16 bits); ordered pairs registered beside the fields
    * - 2
-     - contributions of every field, CRC-32 and CRC-16 (XOR trees over constant columns),
+     - contributions of every field, CRC-32 and CRC-16 (XOR trees over constant rows),
        registered
    * - 3
      - per use: its configuration taken; XOR of the selected contributions, polynomial
@@ -219,8 +221,35 @@ Not built yet
   source port, which use the hashes.
 * The unit testbench and the model's hash, written from this chapter by someone other than
   the designer.
+* The unit flow's settings do not add the block's file list to the design files;
+  ``make synth-unit UNIT=fhash`` needs that line.
+
+Synthesis figures
+-----------------
+
+``make synth-unit UNIT=fhash UNIT_STEP=synth ITA_CFG=lab`` (Lab-min; the unit flow's file list
+does not yet take the block's own file list, the run passed it in addition): 27,383 cells,
+3,030 flip-flops, no RAM macro, 4,051.5 um2 of cell area. The block's logic does not depend on
+the configuration (``CFG`` is only checked); the Edge-switch synthesis was not run.
+Timing: ``make synth-unit UNIT=fhash UNIT_STEP=floorplan ITA_CFG=lab`` (slow corner, after the
+floorplan, before placement: no placement wire delays, data pins only): no negative slack,
+worst slack 841.95 ps, on the pair ordering of cycle 1 (a comparison of the message register
+into the ordered-message register, 15 cells). Not placed or routed: no timing sign-off.
 
 Checks run
 ----------
 
-Filled in when the RTL is committed.
+* Verilator ``--lint-only -Wall`` and slang on the unit wrapper ``ita_unit_fhash`` with
+  ``LAB`` = 0 and 1: clean. Verible format check on every file of ``rtl/fhash/``. ``make lint
+  elab`` of the design: pass (the block is not in the design's file list).
+* A smoke bench of the designer (not part of the repository, not a substitute for the unit
+  testbench), Lab-min: six configurations of the three uses (random seeds, field selections,
+  symmetric bits and polynomials; the first with every field selected), each read back;
+  an index of 3 refused; 2,219 frames with random presence vectors and fields (a quarter of
+  them with equal source and destination addresses), three of four cycles carrying a frame;
+  every hash compared with the bench's own implementation of the section "Hash function"
+  (the message assembled from the field table, a bitwise CRC, the ordering, the mixing
+  steps): zero mismatches; a frame and its reverse gave equal hashes for a symmetric use.
+  Not run: the Edge-switch build, reset under traffic, configuration writes between frames in
+  flight; the spread of the hash values (how evenly a bucket table would be filled) was not
+  measured.
