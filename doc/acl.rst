@@ -483,7 +483,9 @@ worst slack 507.69 ps, from the commit sequence register to the control shadow (
 Lab-min, 11 cells). Not routed, not run at the fast corner: no timing sign-off.
 
 Edge-switch timing was not measured: ``make synth-unit UNIT=acl UNIT_STEP=floorplan`` on the
-Edge-switch netlist did not finish within this work.
+Edge-switch netlist was started and stopped before its timing report (it held 3.6 GB while the
+machine it shared ran out of memory). The paths named above are the expected critical ones,
+not measured ones.
 
 Resolver precedence (proposal)
 ------------------------------

@@ -227,10 +227,11 @@ Not built yet
 Synthesis figures
 -----------------
 
-``make synth-unit UNIT=fhash UNIT_STEP=synth ITA_CFG=lab`` (Lab-min; the unit flow's file list
-does not yet take the block's own file list, the run passed it in addition): 27,383 cells,
-3,030 flip-flops, no RAM macro, 4,051.5 um2 of cell area. The block's logic does not depend on
-the configuration (``CFG`` is only checked); the Edge-switch synthesis was not run.
+``make synth-unit UNIT=fhash UNIT_STEP=synth`` (Edge-switch) and the same with ``ITA_CFG=lab``
+(Lab-min; the unit flow's file list does not yet take the block's own file list, the runs
+passed it in addition): 27,383 cells, 3,030 flip-flops, no RAM macro, 4,051.5 um2 of cell
+area, the same in both configurations (the block's logic does not depend on the
+configuration; ``CFG`` is only checked).
 Timing: ``make synth-unit UNIT=fhash UNIT_STEP=floorplan ITA_CFG=lab`` (slow corner, after the
 floorplan, before placement: no placement wire delays, data pins only): no negative slack,
 worst slack 841.95 ps, on the pair ordering of cycle 1 (a comparison of the message register
