@@ -38,4 +38,5 @@ it says so.
    testplan_sch
    testplan_ped
    testplan_lpm
+   testplan_acl
    testplan_obs
