@@ -89,9 +89,45 @@ Tests
        read back zero, then a commit without staging writes (the zeroed staging: a catch-all
        entry) and traffic again
 
-Sizes (``dv/tb/acl/tb.mk``): Lab-min ``random`` and ``ipv6`` 300 rounds of 8,000 lookups,
-``update`` 100,000 table operations, ``reset`` 150 rounds of 4,000 lookups; Edge-switch the
-same tests with smaller sizes (6 rounds of 1,500 lookups, 300 operations, 2 rounds).
+Sizes (``dv/tb/acl/tb.mk``), each run about a minute of wall time on a loaded machine: Lab-min
+``random`` and ``ipv6`` 300 rounds of 8,000 lookups, ``update`` 100,000 table operations under
+traffic, ``reset`` 600 rounds of 4,000 lookups (600 resets); Edge-switch ``random`` and ``ipv6``
+50 rounds of 12,000 lookups, ``update`` 20,000 operations after filling all 512 slots,
+``reset`` 60 rounds of 8,000 lookups.
+
+Results
+-------
+
+``make test TB=acl CFG=lab`` (Lab-min): all four runs pass. ``random``: 2,400,017 lookups
+checked, 1,895,752 hits; ``ipv6``: 2,400,017 lookups, 1,228,708 hits; ``update``: 2,069,744
+lookups, 79,116 of them while a commit that changed their result was in flight (70,282 saw the
+new table), 86,325 commits; ``reset``: 600 resets, 2,992,817 lookups. ``o_init_done`` rose 16
+cycles after reset release in every run. No disagreement between the unit and the chapter was
+found. ``make test TB=acl CFG=edge`` (Edge-switch): all four runs pass. ``random``:
+600,513 lookups, 600,000 hits; ``ipv6``: 600,513 lookups, 585,974 hits; ``update``: 413,941
+lookups, 6,230 inside a commit window that changed their result (5,534 saw the new table),
+17,740 commits; ``reset``: 60 resets, 599,793 lookups, 300,091 hits. ``o_init_done`` rose 512
+cycles after reset release. A weakness of the Edge-switch stimulus: in ``random`` and
+``update`` every lookup after the init sweep hits (512 slots of sparse masks over a few flows
+leave no miss), so there the default action on a miss is checked only by ``ipv6`` and
+``reset``.
+
+Planted faults. These are deliberate test bugs, each applied by hand to a copy of the unit's
+folder outside the repository (never to the product), with the Lab-min bench built on the copy
+and the ``update`` and ``random`` tests run small (seed 33):
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - caught by
+   * - the package's key function with ``l4_sport`` and ``l4_dport`` swapped
+     - ``update`` and ``random`` (wrong index or a miss)
+   * - the action RAM written one cycle early (four cycles after the slot write, not five)
+     - ``update`` (a result with the new entry's slot and the old table's action: a mix);
+       not ``random``, which commits only between bursts of traffic
+   * - the hit event's bytes taken one pipeline stage early
+     - ``update`` and ``random`` (bytes of the next lookup)
 
 Not checked
 -----------

@@ -13,9 +13,9 @@ acl_ARGS_reset := +test=reset +seed=37
 acl_ARGS_random_lab := +rounds=300 +lookups=8000 +max_cycles=5000000
 acl_ARGS_update_lab := +commits=100000 +max_cycles=5000000
 acl_ARGS_ipv6_lab := +rounds=300 +lookups=8000 +max_cycles=5000000
-acl_ARGS_reset_lab := +rounds=150 +lookups=4000 +max_cycles=5000000
-acl_ARGS_random_edge := +rounds=6 +lookups=1500 +max_cycles=2000000
-acl_ARGS_update_edge := +commits=300 +max_cycles=2000000
-acl_ARGS_ipv6_edge := +rounds=6 +lookups=1500 +max_cycles=2000000
-acl_ARGS_reset_edge := +rounds=2 +lookups=1000 +max_cycles=2000000
+acl_ARGS_reset_lab := +rounds=600 +lookups=4000 +max_cycles=5000000
+acl_ARGS_random_edge := +rounds=50 +lookups=12000 +max_cycles=2000000
+acl_ARGS_update_edge := +commits=20000 +max_cycles=2000000
+acl_ARGS_ipv6_edge := +rounds=50 +lookups=12000 +max_cycles=2000000
+acl_ARGS_reset_edge := +rounds=60 +lookups=8000 +max_cycles=2000000
 acl_VFLAGS := -Wno-fatal
