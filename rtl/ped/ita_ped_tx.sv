@@ -110,10 +110,12 @@ module ita_ped_tx
       .o_data (out_data)
   );
 
+  // The slice's data registers have no reset (datapath); the stream's control outputs are
+  // qualified with the valid so that they are known from reset on (tdata stays as stored).
   assign o_tdata = out_data.data;
-  assign o_tkeep = keep_of(out_data.nb_m1);
-  assign o_tlast = out_data.last;
-  assign o_tuser = out_data.user;
+  assign o_tkeep = o_tvalid ? keep_of(out_data.nb_m1) : '0;
+  assign o_tlast = o_tvalid && out_data.last;
+  assign o_tuser = o_tvalid && out_data.user;
 
   // Transmit record: bytes of the frame counted at the MAC handshake.
   logic take;
