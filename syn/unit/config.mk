@@ -1,6 +1,7 @@
 # OpenROAD flow settings for one Itasca-ESW unit alone: the Edge-switch configuration for
 # make synth-unit UNIT=<unit>, Lab-min (ITA_CFG = lab) for the unit-by-unit layout of make
-# pnr; unit one of prs em lpm rsv qm sch ing bm ped obs mcr ctl. One config for every unit and both uses:
+# pnr; unit one of prs em lpm rsv qm sch ing bm ped obs mcr ctl acl fhash. One config for every
+# unit and both uses:
 # the top is the unit's wrapper syn/unit/ita_unit_<unit>.sv, which instantiates the unit with
 # CFG = CFG_EDGE, or CFG_LAB when its parameter LAB is set; the constraints are
 # syn/unit/ita_unit.sdc. Settings otherwise as syn/edge/config.mk.
@@ -21,7 +22,9 @@ export DESIGN_NAME = ita_unit_$(UNIT)
 export DESIGN_NICKNAME = ita_unit_$(UNIT)
 export ITA_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
+# The ACL and the flow hash are not in the top level's file list yet: their own lists follow.
 export VERILOG_FILES = $(shell $(ITA_ROOT)/syn/flist.sh $(ITA_ROOT)/rtl/ita_esw.f) \
+  $(if $(filter acl fhash,$(UNIT)),$(shell $(ITA_ROOT)/syn/flist.sh $(ITA_ROOT)/rtl/$(UNIT)/$(UNIT).f)) \
   $(ITA_ROOT)/syn/ram/ita_ram_map_pkg.sv $(ITA_ROOT)/syn/ram/ita_ram_1p_asap7.sv \
   $(ITA_ROOT)/syn/ram/ita_ram_rf_asap7.sv \
   $(ITA_ROOT)/syn/unit/ita_unit_$(UNIT).sv
