@@ -219,6 +219,27 @@ class ita_bmqm_env;
     end
     wait_cycles(2);
     check_init_latency();
+    adm_open_all();
+  endtask
+
+  // After every reset: every queue's admission word read back against the buffer manager
+  // chapter's reset state (ALPHA 7, RESERVE 1 cell), then every queue opened to the whole
+  // buffer (ALPHA 0: no dynamic threshold, RESERVE 0), the premise of the bench's models;
+  // the adm test programs its own settings from there.
+  localparam logic [TA_DATA_W-1:0] ADM_RESET_WORD = TA_DATA_W'(7 | (1 << 4));
+
+  task adm_open_all();
+    ita_bmqm_ta_item it;
+    for (int unsigned q = 0; q < tq; q++) begin
+      it = new(TBL_BM_QADM, q);
+      ta_access(it);
+      if (it.err || (it.rdata != ADM_RESET_WORD))
+        error($sformatf(
+              "TBL_BM_QADM[%0d] after reset: %0h, reset state %0h", q, it.rdata, ADM_RESET_WORD));
+      it = new(TBL_BM_QADM, q, 1, '0);
+      ta_access(it);
+      if (it.err) error($sformatf("TBL_BM_QADM[%0d] write answered err", q));
+    end
   endtask
 
   function void check_init_latency();
