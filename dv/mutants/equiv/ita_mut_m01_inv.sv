@@ -82,7 +82,7 @@ module ita_mut_m01_inv
 
   // Table numbers of ita_rsv_tables: port, DSCP map, VLAN, PCP map, next hop, group, config
   always_comb begin
-    case (32'(u_gold.ta_sel_r))
+    case (32'(u_gold.ta.sel))
       0: size = all_ports(CFG);
       1: size = 64;
       2: size = CFG.VLANS;
@@ -95,6 +95,5 @@ module ita_mut_m01_inv
 
   // The access held (captured, not refused at capture) has its index below its table's size:
   // this implies the property for the granted accesses and is inductive.
-  assign o_ok = !started_r ||
-      !(u_gold.ta_vld_r && !u_gold.ta_err_r && (32'(u_gold.ta_idx_r) >= size));
+  assign o_ok = !started_r || !(u_gold.ta_vld && !u_gold.ta.err && (32'(u_gold.ta.idx) >= size));
 endmodule

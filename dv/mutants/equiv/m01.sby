@@ -16,8 +16,8 @@ depth 4
 smtbmc yices
 
 [script]
-lab: read_slang --ignore-assertions ita_cfg_pkg.sv ita_pkg.sv ita_common_pkg.sv ita_rsv_pkg.sv ita_ram_1r1w.sv gold.sv ita_mut_m01_inv.sv --top ita_mut_m01_inv -G EDGE=0
-edge: read_slang --ignore-assertions ita_cfg_pkg.sv ita_pkg.sv ita_common_pkg.sv ita_rsv_pkg.sv ita_ram_1r1w.sv gold.sv ita_mut_m01_inv.sv --top ita_mut_m01_inv -G EDGE=1
+lab: read_slang --ignore-assertions ita_cfg_pkg.sv ita_pkg.sv ita_common_pkg.sv ita_rsv_pkg.sv ita_ram_1r1w.sv ita_ta_front.sv gold.sv ita_mut_m01_inv.sv --top ita_mut_m01_inv -G EDGE=0
+edge: read_slang --ignore-assertions ita_cfg_pkg.sv ita_pkg.sv ita_common_pkg.sv ita_rsv_pkg.sv ita_ram_1r1w.sv ita_ta_front.sv gold.sv ita_mut_m01_inv.sv --top ita_mut_m01_inv -G EDGE=1
 prep -top ita_mut_m01_inv
 add -assert o_ok ita_mut_m01_inv
 opt_clean
@@ -28,5 +28,6 @@ ita_pkg.sv gold/rtl/pkg/ita_pkg.sv
 ita_common_pkg.sv gold/rtl/common/ita_common_pkg.sv
 ita_rsv_pkg.sv gold/rtl/rsv/ita_rsv_pkg.sv
 ita_ram_1r1w.sv gold/rtl/common/ita_ram_1r1w.sv
+ita_ta_front.sv gold/rtl/common/ita_ta_front.sv
 gold.sv gold/rtl/rsv/ita_rsv_tables.sv
 ita_mut_m01_inv.sv
