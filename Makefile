@@ -236,9 +236,10 @@ FLOW = $(if $(FLOW_HOME),,$(error FLOW_HOME is not set: the OpenROAD flow folder
 STA ?= sta
 # Endpoints whose worst paths make synth searches for paths that cross units.
 SYNTH_NPATHS ?= 5000
-# Cells after synthesis up to which a unit of Lab-min is laid out alone (the requirements'
-# figure for the unit-by-unit layout).
-UNIT_CELLS_MAX := 40000
+# Cells after synthesis up to which a unit of Lab-min can be laid out alone on the flow
+# machine (the architecture's closure decisions: at most 60,000, 40,000 aimed at).
+UNIT_CELLS_MAX := 60000
+UNIT_CELLS_AIM := 40000
 
 # Per-unit table of a whole-design synthesis: $(1) settings folder, $(2) top module.
 define UNIT_TABLE
@@ -322,8 +323,11 @@ synth-sta:
 synth-lab:
 	$(call FLOW,lab) synth
 	$(call UNIT_TABLE,lab,ita_esw_lab)
-	@awk -v max=$(UNIT_CELLS_MAX) 'NR > 1 && $$1 != "all" && $$1 != "top" && $$2 > max { \
-	  printf "synth-lab: %s has %d cells, past %d\n", $$1, $$2, max; bad = 1 } \
+	@awk -v max=$(UNIT_CELLS_MAX) -v aim=$(UNIT_CELLS_AIM) \
+	  'NR > 1 && $$1 != "all" && $$1 != "top" && $$2 > max { \
+	  printf "synth-lab: %s has %d cells, past %d\n", $$1, $$2, max; bad = 1; next } \
+	  NR > 1 && $$1 != "all" && $$1 != "top" && $$2 > aim { \
+	  printf "synth-lab: note: %s has %d cells, past the %d aimed at\n", $$1, $$2, aim } \
 	  END { exit bad }' $(abspath $(BUILD))/flow/lab/units.txt; st=$$?; \
 	$(MAKE) --no-print-directory synth-lab-sta; exit $$(( st | $$? ))
 
