@@ -1217,6 +1217,96 @@ that bit drives the mask pins of every tile of the array. The resolver met 625 M
 placement at commit ec10f9a (+330.4 ps, before the register-file packing); it misses now by
 58 ps. Not corrected in this revision.
 
+Prefix engine laid out, ``make pnr PNR_UNITS=lpm``
+-------------------------------------------------
+
+On the RTL of this release after its branches were joined (commit 9a5932a: the common
+table-access front end in the prefix engine), Lab-min, one config and SDC as every unit:
+``pnr_check: PASS``: 0 router DRC violations, 4,810 signal nets, none unrouted; setup +547.2
+ps at the slow corner (WC) and +973.7 ps at the fast corner (BC); hold +89.8 ps (WC) and
++18.6 ps (BC). The run took about 41 minutes with three threads beside a CI run (detailed
+routing 20 minutes 53 seconds). Four earlier runs on commit c584061 reached detailed routing
+(3 violations left in the first) and were each ended by the kernel when the machine ran out
+of memory; no flow setting was changed for the fifth.
+
+Units changed in this release, figures of the unit runs
+--------------------------------------------------------
+
+Each unit alone on its own branch of this release's work, before the branches were joined
+(the commits named are of those branches). Cells after synthesis with RAM macros; no timing
+at the synthesis step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, configuration
+     - Before
+     - After
+     - Make target, what changed
+   * - EM, Lab-min
+     - 49,866 cells, 7,906 flip-flops
+     - 36,724 cells, 6,684 flip-flops, 5,439.8 um2 (commit cf574fa)
+     - ``make synth-unit UNIT=em UNIT_STEP=synth ITA_CFG=lab``; one copy of each table in
+       flops read by both lookups through one-hot multiplexers (exact-match chapter,
+       "Entry storage")
+   * - EM, Edge-switch
+     - 94,183 cells, 514 macros, 151,674.6 um2 (commit 5a8e4fb)
+     - 72,325 cells, 7,893 flip-flops, 322 ``fakeregfile_128x64``, 97,996.6 um2
+     - the synthesis step of ``make synth-unit UNIT=em UNIT_STEP=place``; key and destination
+       words split, banks with registered read and write fan-out. The placement was stopped
+       in global placement (the placer's estimate -1,208 ps at 63 % overflow, routability
+       iterations not converging): no placed figure
+   * - QM, Edge-switch
+     - 146,556 cells, 704 macros
+     - 113,408 cells, 9,087 flip-flops, 130 macros (56 ``fakeram7_2048x39``, 74
+       ``fakeregfile_128x64``), 221,472.7 um2 (commit 1b426ff)
+     - ``make synth-unit UNIT=qm UNIT_STEP=synth``; head store, banked one-port descriptor
+       RAM with a write buffer (queue manager chapter). The placement was stopped in global
+       placement; the floorplan's worst slack, -1,483 ps, is the free list's write data
+       driving 131 register-file pins unbuffered (no repair at the floorplan for units of
+       more than 64 macros): no placed figure. The final revision (643d2ba) was not
+       synthesized again
+   * - QM, Lab-min
+     - 17,316 cells
+     - 42,451 cells, 4,663 flip-flops, 24 macros (commit 643d2ba)
+     - ``make synth-unit UNIT=qm UNIT_STEP=synth ITA_CFG=lab``; past the 40,000 aimed at,
+       within 60,000
+   * - OBS, Lab-min
+     - 196,518 cells, 31,300 flip-flops, 59 macros, 33,450.0 um2
+     - 116,299 cells, 15,955 flip-flops, 98 macros, 28,631.7 um2 (commit 1b77b9f)
+     - ``make synth-unit UNIT=obs UNIT_STEP=synth ITA_CFG=lab``; the tracer's record store one
+       bank per tap, counter and capture RAMs of at least 32 words as register-file tiles;
+       past the 60,000 limit (observability chapter, "Size per configuration")
+   * - OBS, Edge-switch
+     - not measured on the earlier RTL in this release
+     - 217,985 cells, 28,191 flip-flops, 155 macros, 55,368.6 um2
+     - ``make synth-unit UNIT=obs UNIT_STEP=synth``
+   * - RSV, Edge-switch
+     - worst setup slack -58.2 ps after placement
+     - +189.0 ps after placement, WNS 0, TNS 0; 18,404 cells, 3,580 flip-flops (commit
+       e66a358; the later write-enable bound of the port table was not placed)
+     - ``make synth-unit UNIT=rsv UNIT_STEP=place``; each table's RAM written through a write
+       register of its own
+   * - ACL (new), Edge-switch / Lab-min
+     - 
+     - 711,279 cells, 268,154 flip-flops, 10 macros, 152,981.8 um2 / 40,410 cells, 11,535
+       flip-flops, 2 macros, 9,905.6 um2; Lab-min placed: worst setup slack +507.69 ps
+       (slow corner, not routed); Edge-switch not timed
+     - ``make synth-unit UNIT=acl UNIT_STEP=synth`` (Lab-min ``ITA_CFG=lab``,
+       ``UNIT_STEP=place``)
+   * - flow hash (new), both
+     - 
+     - 27,383 cells, 3,030 flip-flops, 4,051.5 um2; floorplan worst slack +841.95 ps
+       (Lab-min)
+     - ``make synth-unit UNIT=fhash UNIT_STEP=synth``
+
+The ACL and flow-hash runs passed the units' file lists to the flow on the command line; the
+unit flow takes them itself since (``syn/unit/config.mk``). The refactors of this release
+(the common table-access front end and trace-tap register in LPM, RSV, BM, MCR, PED and ING,
+the split of the buffer manager, the RAM FIFO variant in the dispatcher) were not
+synthesized again unit by unit: the aggregator, editor and dispatcher and buffer manager
+figures of the sections above are of the earlier RTL.
+
 What was not run, and misses
 ----------------------------
 

@@ -52,20 +52,23 @@ performance targets are the Edge-switch's.
 ```
 make lint sw test elab   # the CI targets: lint, the C driver, all tests, Yosys checks
 make test TB=prs CFG=lab # one testbench in one configuration
-make formal              # SymbiYosys proofs of the arbiter, credit counter, FIFO, skid buffer
+make formal              # SymbiYosys proofs of the small control cells (dv/formal)
+make test COV=1 && make coverage  # the tests with line and branch coverage, and its check
 make mutants             # the deliberate test bugs of dv/mutants/mutants.tsv (after make test)
-make test COV=1 BUILD=build-cov && make coverage BUILD=build-cov  # line and branch coverage
 make corpus              # regenerate the scapy corpus in tests/cases/
-make synth               # OpenROAD flow synthesis of the Edge-switch on ASAP7, per-unit table
-make synth-lab           # the same for Lab-min, with the per-unit cell limit of its layout
+make synth               # Edge-switch on ASAP7, hierarchical: each unit, the top, then OpenSTA
+make synth-lab           # Lab-min whole through synthesis, per-unit table and cell limit
 make synth-unit UNIT=prs UNIT_STEP=place  # one unit alone through a flow step
 make pnr                 # unit-by-unit layout of Lab-min with its sign-off checks
+make gls                 # the synthesized Lab-min netlist in Icarus from X (after synth-lab)
 make sw                  # the C driver compiled as C99 and C++ with warnings as errors
 ```
 
 Tools: Verilator 5, slang, Yosys with read_slang, Verible, SymbiYosys with yices, Python 3
-with scapy (`dv/corpus/requirements.txt`). `.ci/run` installs the Python packages, checks
-that the corpus equals its generator's output, and runs the command above and `make formal`.
+with scapy (`dv/corpus/requirements.txt`), ccache for the mutant builds. `.ci/run` installs the
+Debian and Python packages it uses, checks that the corpus equals its generator's output, runs
+`make lint sw test elab COV=1` (every bench built once, with line and branch coverage of the
+RTL), then `make coverage`, `make formal` and `make mutants`, and prints each stage's time.
 
 ## Features that work
 
@@ -105,13 +108,16 @@ ped obs ctl` and the common cells) each unit against an independent model.
   on it, multicast frames written once with a reference count released in idle link-RAM
   slots, aborts that release every cell and reference, dynamic per-queue admission
   thresholds (power-of-two fraction of the free buffer) with reserves and per-port limits for
-  frames and every copy, fixed wait bounds of held writes and of the walker (asserted).
+  frames and every copy, on from reset (alpha 1 and a reserve of one cell on every queue, the
+  buffer manager chapter's reset state), fixed wait bounds of held writes and of the walker
+  (asserted).
 - Multicast replicator: replication lists walked one candidate per cycle in frame arrival
   order, per-copy tag operation and egress VID, mirror and CPU copies, per-copy admission,
   its counters.
 - Queue manager: per-queue lists for every port's queues, one enqueue and one dequeue per
   cycle with same-queue forwarding, enqueue timestamps, occupancy in packets and cells,
-  bounded descriptor reads under a dequeue every cycle.
+  bounded descriptor reads under a dequeue every cycle; each queue's head packet in a head
+  store, so that the dequeue answers without waiting on the banked descriptor RAM.
 - Scheduler: token-bucket shapers per queue and per port, strict-priority group over a DWRR
   group, pause at frame boundaries, dispatcher credits, round robin over ready ports, one
   decision per cycle, configuration and state by table access.
@@ -139,6 +145,23 @@ ped obs ctl` and the common cells) each unit against an independent model.
   `make sw`, with packet-tracer functions) exercised through DPI-C by the top-level run
   `driver`, which reads a traced frame back and checks the register header against the RTL
   packages.
+- Common cells: one table-access front end (capture, pending access, wait count, slot claim,
+  registered response) used by the prefix engine, resolver, buffer manager, replicator,
+  dispatcher and aggregator; one trace-tap register; a RAM FIFO with its head in the RAM's
+  read register.
+
+Built and tested alone, not yet in the switch (specified in their chapters; the resolver does
+not merge their results and the top level does not instantiate them):
+
+- Ternary ACL (`rtl/acl`, ACL chapter): 256-bit key of L2 to L4 fields, value and mask per
+  slot (Edge-switch 512 slots, Lab-min 16; an IPv6 entry with full addresses takes two), lowest
+  matching index wins, one lookup per cycle at a fixed 8 cycles, actions permit, deny, trap,
+  redirect, mirror, copy to CPU, set traffic class and remark DSCP, a hit event per hit,
+  entries committed whole through a staging register (a lookup sees the old or the new entry);
+  its unit bench (`make test TB=acl`) checks it against a model written from the chapter.
+- Flow hash (`rtl/fhash`, flow-hash chapter): per use (ECMP, LAG, tunnel source port) a field
+  selection, a symmetric option, CRC-32 or CRC-16 and a seeded mix, one result per cycle.
+  No bench of its own yet.
 
 ## Measured results
 
@@ -164,92 +187,105 @@ targets are the requirements' figures.
 | buffer wait bounds under a stream of reads | longest held cell write | 31 cycles (chapter's bound 96) | `make test TB=bmqm`, run `bound` |
 | dispatcher at line rate | every MAC port with 64-byte frames, dispatcher bench | 4,000 beats in 4,000 tx_clk cycles on every port (3,999 in 3,999 on some) | `make test TB=ped CFG=edge`, run `linerate` |
 | buffer manager: one cell write and one cell read per cycle (architecture budget) | the largest frames written while the egress reads cells of the same bank in 55 % and 70 % of the cycles, 2,000-cycle windows | one core word taken per cycle at the input in every window, both configurations | `make test TB=bmqm`, run `rate` |
-| the join never waits on the release queue | half the buffer's cells held by live multicast frames whose unicast copies are not dequeued (Edge-switch 8,192, Lab-min 128), unicast frames behind | every frame handed over, the unicast frames decided (longest wait 294 cycles on Lab-min, 291 on the Edge-switch), every cell back | `make test TB=bmqm`, run `reserve` |
+| the join never waits on the release queue | half the buffer's cells held by live multicast frames whose unicast copies are not dequeued (Edge-switch 8,192, Lab-min 128), unicast frames behind | Edge-switch: every frame handed over, the unicast frames decided, every cell back; Lab-min: fails (known issues) | `make test TB=bmqm`, run `reserve` |
+| a slow port leaves the other ports' traffic lossless under the admission reset state | one port taking 20 % of beats, offered about two thirds of every other port's bytes | 0 frames lost to the other ports; the slow port's excess dropped as admission drops, counted on its queue (Edge-switch 207, Lab-min 208) | `make test TB=top`, run `slow_port` |
+| ternary ACL against a model of its chapter | random overlapping rule sets, IPv6 pairs, commits under one lookup per cycle checked old-or-new, resets under traffic | 8 of 8 runs pass (Lab-min random: 2,400,017 lookups) | `make test TB=acl`, runs `random`, `ipv6`, `update`, `reset` |
 | watermarks and latency histograms exact at the top level | congested random traffic, pause, incast, programmed bin edges, reads, read-and-clear and snapshots under traffic | every queue's watermark and every bin equal to the model's, computed from its own cycle counts of the queue manager's enqueues and dequeues, both configurations | `make test TB=top`, run `obs_exact` |
 | packet tracer without lost records | traced frames of the most copies (every port, mirror, CPU) back to back | every record equal to the model's, none lost, both configurations | `make test TB=top`, run `trace_copies` |
 | packet tracer and capture buffer against the model | traced frames of every kind; trigger conditions under random traffic | every record and every entry read back equal to the model's (Edge-switch capture: 1,232 entries) | `make test TB=top`, runs `trace`, `capture` |
 | deliberate test bugs caught | thirty one-line faults drawn once from the units' RTL | 25 caught by their tests; 5 survive, each equivalent by reasoning, 2 of them waived (the requirements' limit) | `make mutants` (after `make test`) |
-| line and branch coverage of the RTL at least 90 % | Lab-min subset: top-level runs, parser and control benches | lines 96.3 %, branches 92.2 % over the RTL; below 90 % in five units (verification chapter) | `make test COV=1` and `make coverage` on the subset |
+| line and branch coverage of the RTL at least 90 %, in every unit and overall, and the test plan's cover points | every run of `make test` in both configurations (335 runs; the known failing run writes no data) | lines 98.7 %, branches 97.6 % over the RTL; every unit at 90 % or more but the resolver's branches, 88.3 % (a listed shortfall: no run writes table data that its checks refuse); the flow hash not reached by any run (excluded, its bench owed); 9 of 9 cover points hit | `make test COV=1`, then `make coverage` (both in `.ci/run`) |
 | parser at 625 MHz, ASAP7 slow corner | setup slack of the parser alone | +107.5 ps after placement | `make synth-unit UNIT=prs UNIT_STEP=place` |
-| Lab-min units at most 40,000 cells after synthesis (the size aimed at for the unit-by-unit layout) | each unit alone, the RTL of this release | aggregator 39,478, editor and dispatcher 39,695, buffer manager 37,815 (within the aim); exact match 49,866, observability 196,518 (missed) | `make synth-unit UNIT=<unit> UNIT_STEP=synth ITA_CFG=lab` |
-| Lab-min synthesis | 483,813 cells; worst slack +229.2 ps (units as they stood partway through this release's work; not rerun on the final RTL) | `make synth-lab`, `make synth-lab-sta` |
+| action resolver at 625 MHz, ASAP7 slow corner | setup slack of the resolver alone, Edge-switch | +189.0 ps after placement (before this release's change: -58.2 ps); the run predates the port table's write-enable bound, which was not placed | `make synth-unit UNIT=rsv UNIT_STEP=place` |
+| Lab-min units at most 60,000 cells after synthesis (40,000 aimed at) for the unit-by-unit layout | each unit alone, the RTL of this release | exact match 36,724 (was 49,866); queue manager 42,451 (was 17,316: head store and descriptor write buffer); observability 116,299 (was 196,518: missed); new units alone: ACL 40,410, flow hash 27,383; aggregator 39,478, editor and dispatcher 39,695, buffer manager 37,815 as measured before this release's refactors | `make synth-unit UNIT=<unit> UNIT_STEP=synth ITA_CFG=lab` |
+| Edge-switch units on RAM macros | each unit alone | exact match 72,325 cells, 322 register-file macros (was 94,183 and 514); queue manager 113,408 cells, 130 macros (was 704) | `make synth-unit UNIT=<unit> UNIT_STEP=synth` |
+| Lab-min synthesis | whole Lab-min, RTL before this release's unit changes | 477,416 cells; fails the per-unit limit (observability past 60,000); no timing figure (timing step stopped) | `make synth-lab` |
 | Lab-min parser layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the parser alone through detailed routing and the final report, 625 MHz | 0 violations, 32,344 nets routed; setup +231.3 ps (slow), +755.1 ps (fast); hold +89.5 ps (slow), +39.4 ps (fast) | `make pnr PNR_UNITS=prs` |
 | the same for the control unit | core clock 625 MHz, control clock 200 MHz | 0 violations, 6,695 nets routed; setup +467.9 ps (slow), +541.0 ps (fast); hold +67.8 ps (slow), +30.4 ps (fast) | `make pnr PNR_UNITS=ctl` |
 | the same for the multicast replicator | 625 MHz, one register-file macro | 0 violations, 9,752 nets routed; setup +609.4 ps (slow), +1,016.9 ps (fast); hold +87.8 ps (slow), +19.1 ps (fast) | `make pnr PNR_UNITS=mcr` |
+| the same for the prefix engine | 625 MHz, 23 RAM macros, the RTL of this release | 0 violations, 4,810 nets routed; setup +547.2 ps (slow), +973.7 ps (fast); hold +89.8 ps (slow), +18.6 ps (fast) | `make pnr PNR_UNITS=lpm` |
 
 ## Known issues
 
-Not met or not built in this release:
+Not met or not built in this release (release 1.0 is not declared: the layout, timing,
+gate-level and closure checks below are not all met):
 
-- Edge-switch run `route_change`: its routed traffic offers ports 2 to 4 and the CPU port
-  more than they transmit for longer than the buffer holds, and it programs no admission
-  thresholds, so the buffer is exhausted and the frames written after that are dropped
-  (`DROP_BUF_EXHAUSTED`, 9,298 frames), which the model does not time; the frames the
-  scoreboard misses equal the exhaustion drops the switch counted, and every cell is free at
-  the end. With admission thresholds off (their reset state) live multicast frames are bounded
-  only by the buffer, so a slow port can take all of it.
-- Layout: of the Lab-min units the parser, the control unit and the multicast replicator are
-  laid out (`make pnr PNR_UNITS=prs`, `ctl` and `mcr` pass); `make pnr` of all twelve units does not yet pass, and the gate-level test of the synthesized
-  Lab-min netlist (one top-level test, reset from X in Icarus) was not run.
-- Edge-switch timing: `make synth` has no timing step (two attempts: the first stopped while
-  reading the netlist after 2 hours 42 minutes of synthesis, the second in the ABC mapping of
-  the buffer manager). Of the units alone at 625 MHz the parser meets it after placement; the
-  action resolver misses it by 58 ps after placement (the write-mask fan-out of its packed
-  register-file tiles); the queue manager (704 macros) was stopped in placement (its
-  descriptor RAM needs registered fan-out and a pipelined read, which lengthen the dequeue
-  latency; not in this revision); the buffer manager and the exact-match engine are
-  synthesized only (the exact-match way RAMs use 76 of the 128 bits of their tiles' rows and
-  have no registered address fan-out); the other units are not placed.
+- Layout (`make pnr`): of the Lab-min units the parser, the control unit and the multicast
+  replicator (earlier RTL) and the prefix engine (this release's RTL) pass; the prefix
+  engine's router was first ended four times by the kernel when the shared flow machine ran
+  out of memory, and the fifth run passed in 41 minutes. The resolver, queue manager,
+  scheduler, buffer manager, aggregator and editor were not reached. The exact-match engine
+  (36,724 cells) is now within the size for a layout of its own; the observability unit is not.
+- Gate-level test (`make gls`, new): on the Lab-min netlist of commit c584061 (477,416 cells,
+  16 minutes to compile, 64 minutes for 4,415 core cycles in Icarus) the init sweep ends at
+  the RTL's cycle and every egress frame matches byte for byte, but the test fails: the
+  transmit and trap streams' tlast and tuser were X while tvalid was 0 (fixed in the RTL
+  since, by qualifying them with tvalid, not rerun at gate level), and one further output was
+  still X after the init sweep (not named by that run).
+- Edge-switch timing: `make synth` is hierarchical now (each unit in its own flow run, the
+  top with the units as black boxes, one OpenSTA run over the assembled netlists), but only
+  seven units were synthesized in this release's time (control unit, parser, resolver, prefix
+  engine, exact match, replicator, scheduler; before this release's unit changes): the
+  assembled switch is not timed. Of the units alone at 625 MHz the parser and the resolver
+  meet it after placement; the exact-match engine's placement (registered RAM fan-out, banks)
+  was stopped in global placement with the placer's estimate at -1,208 ps (its worst
+  floorplan path: the overflow CAM's priority select into the hit RAM's write mask); the
+  queue manager's placement (130 macros now, from 704) was stopped in global placement (its
+  floorplan path: the free list's write data into 131 register-file pins unbuffered, the
+  floorplan's repair being skipped for units of more than 64 macros); the other units are
+  not placed.
 - Edge-switch dispatcher: its egress FIFOs (18,810 flip-flops) stay in flops, where the RAM map
   finds register-file tiles about 2.7 times larger.
-- Lab-min sizes after synthesis (`make synth-unit UNIT=<u> UNIT_STEP=synth ITA_CFG=lab`, RTL
-  of this release) against the 40,000 cells per unit that the unit-by-unit layout aims at:
-  observability 196,518 (the twelve counter banks with their pipelines, the small counter,
-  snapshot and deferred-event arrays in flops, and the packet tracer's record RAM: sixteen
-  banks of four words in flops, which the lossless write of every record of a cycle needs),
-  exact match 49,866 (the sixteen way-RAM read ports of the two lookups in flops: register-file
-  tiles are larger with their placement halo); the aggregator (39,478), the editor and
-  dispatcher (39,695) and the buffer manager (37,815) are within it with small margins. The
-  implementation chapter lists the contributors. None of these units is timed after its
-  changes.
-- Coverage: `make coverage` measures the RTL's line and branch coverage but is not in CI: a
-  bench built with line coverage takes about 30 minutes to compile (Lab-min top level), and on
-  the subset measured (Lab-min top-level runs and the parser and control benches) the
-  branches of the prefix engine, observability unit, parser, queue manager and resolver and
-  the lines of the queue manager are below the requirements' 90 % (verification chapter); a
-  run that ends on an error writes no data, so the target cannot pass while a known failure
-  is selected.
-- Mutants: `make mutants` (thirty deliberate test bugs, dv/mutants/mutants.tsv) is not in CI
-  because it does not pass: 25 of the 30 faults are caught; 5 survive, each equivalent by
-  reasoning (m01: a second bound of the resolver's table index that only the cycles before
-  reset can reach; m13: a parser input condition that the core-bus rule makes redundant; m03
-  and m28: reset values of the counter banks and the snapshot copy that the init sweep after
-  every reset overwrites; m18: the next-cell valid of a read context, always 0 at a frame's
-  final read); two are waived, the requirements' limit, and the other three are neither
-  proved equivalent by eqy nor caught by a new test. The table has not been run as a whole since this
-  release's changes to the buffer manager, the editor, the observability unit, the exact-match
-  engine and the aggregator: every row still applies to the RTL, and m10, whose statement was
-  rewritten, was run on its new statement and is caught by its test.
+- Lab-min observability unit: 116,299 cells after synthesis (`make synth-unit UNIT=obs
+  UNIT_STEP=synth ITA_CFG=lab`), past the 60,000 limit of a unit-by-unit layout. The tracer's
+  record store is now one bank per tap and the small counter RAMs are register-file tiles;
+  the counter banks (about 55 % of the unit) keep one update engine per bank, because the
+  unit bench checks every bank at one event per cycle and the exact issue cycle of each
+  access: scaling the engines to Lab-min's event rate needs that bench changed first. The
+  queue manager grew to 42,451 cells on Lab-min (past the 40,000 aimed at, within 60,000).
+- Coverage and mutants in CI: see the figures of `.ci/run` below (CI_COVMUT).
+- The asynchronous FIFO's ordering at four entries is checked to 28 steps only (bounded,
+  not proved), and the RAM FIFO is proved at depth 4 only (`make formal`).
 - A frame aborted at ingress by a reset of its port's receive clock is counted as a MAC error.
+- Not started in this release: line rate with edits for frames of 129 to 256 bytes on all
+  eight Edge-switch ports (below), atomic writes of tables wider than one access, the learn
+  filter and age-out notifications, the capture trigger on admission drops, mirroring of
+  replicated copies, the parser's common stage shell and the aggregator's common writer; the
+  exact-match engine, queue manager, scheduler and observability unit keep table-access front
+  ends of their own.
 
 Failing runs kept in the suite (`dv/known_failures.txt`, a line and a reason each):
 
-- `top/edge/route_change`: the buffer exhaustion its load causes (above).
+- `bmqm/lab/reserve`: with the admission table rewritten after every reset (the bench opens
+  every queue, its models' premise, since the reset state has the thresholds on), the run's
+  traffic takes another course and the join hands over none of the 200 unicast frames behind
+  the 128 live multicast frames within 2,000 cycles; the same RTL passes the run when the
+  bench does not rewrite the table. Cause not located; a join that can wait with no outcome
+  would be a hang.
 
 Limitations and weaknesses:
 
-- The top-level scoreboard cannot see the queue of a frame on a MAC port: where one frame has
-  two copies with the same bytes for one port in different queues (a mirror copy and an
-  unedited forwarded or list copy), it infers which copy left by the order lists (fewest
-  copies ahead, then a swap when a later frame shows the other), so in runs that lose
-  copies a wrong inference can report a false error or let an order fault between those two
-  copies pass. On the CPU port it uses the queue of each dequeue (exact); a CPU-port frame
-  cut by a reset of its domain after its dequeue leaves a stale note that can misdirect a
-  later copy of the same frame.
-- CI takes longer than the requirements' half-hour aim: `.ci/run` took 37 minutes on a clean
-  clone with an empty HOME on the 8-core machine while layout runs went on beside it (326 test
-  runs, one a known failure); the Edge-switch top-level runs `capture`, `dwrr` and `obs_exact`
-  (about 9 minutes) are the longest, and the top-level builds take several minutes each.
+- CI time: CI_TIME
+- Admission reset state: with alpha 1, several congested queues of one port can together hold
+  up to k/(k+1) of the shared pool; only a port limit (off at reset) bounds that, and no
+  top-level run covers it. The drop reconciliation per queue and source port
+  (`check_losses`) runs in `route_change` and `slow_port` only; the other lossy runs
+  reconcile totals. On Lab-min the `shaper` run reserves more cells than the buffer holds
+  and passes with exhaustion drops.
+- Scoreboard: a frame aborted in a reset window leaves its dequeue note behind, which could
+  attribute a later copy of the same frame to the wrong queue (found by reasoning).
+- Exact-match engine: two forwarding cases of the new storage (a bucket read in the cycle of,
+  and on the Edge-switch the cycle after, a maintenance write to the same entry) are never
+  exercised by the unit bench (planted faults in them passed all its runs).
+- Queue manager: the dequeue hold is also raised while its descriptor write buffer is at its
+  threshold; how often that happens under traffic was not measured.
+- Ternary ACL: the Edge-switch unit is 711,279 cells (268,154 flip-flops) after synthesis and
+  its timing is not measured; its clock-gate wrapper sits in `rtl/acl`, not with the common
+  cells; the bench's old-or-new check accepts either table anywhere in a commit's window.
+- Deliberate test bugs: the equivalence proofs of surviving faults are SymbiYosys proofs
+  (miters and invariants from reset), not eqy or mcy, which the requirements name: eqy's
+  partitions start from any state, and these faults differ only in states that reset
+  excludes.
 - Packet tracer: no record is lost for lack of room (LOST_BUSY always 0) and no traced frame is
   held; the prefix-engine record holds no key; the transmit trace table is sized for the
   shortest frames and its bound is asserted in simulation, not counted in the device. The
@@ -285,8 +321,3 @@ Limitations and weaknesses:
   drop events on their shared event path (bounded, not lost).
 - Learning: hit bits are set only by source lookups with learning enabled; learn events are
   not filtered before the learn queue; age-outs are not queued for the CPU in notify mode.
-- The table-access front end (capture of an owned request, wait counter, claim, response) is
-  written again in every unit instead of one common cell.
-- Module size: `ita_bm.sv` has 819 lines of code (ports, declarations, instances and
-  assertions included), past the coding standard's split at about 600 lines of logic; it is
-  not split in this release.
