@@ -713,24 +713,16 @@ counter bank's last-write valid without its reset branch, cleared by the init sw
 waived with its reason: a two-copy miter of one bank under the unit's sweep did not decide
 within 15 minutes.
 
-Rerun on this revision (``dv/mutants/run_mutants.sh BUILD 4 <ids>``, the rows whose test is
-in a Lab-min unit bench, with the ``COV=1`` results of those benches as the baseline; on the
-shared machine at a load average of 40 to 50): of the 23 rows started, 19 had ended when this
-was written: m02, m04, m06, m07, m08, m10, m11, m15, m17, m19, m21, m22, m24, m25, m26, m27
-and m30 killed by their tests, m18 proved equivalent, m03 surviving (waived). m09, m13, m20
-and m29 were still running; m01, m05, m12, m14, m16, m23 and m28 (tests in the top-level,
-buffer and queue, and prefix-engine benches) were not run, so ``make mutants`` has not been
-run as a whole on this revision. The copies' builds took 14 to 15 minutes each where no copy
-of the same bench had been compiled before, and 2 to 7 minutes after that (ccache, 34 % of
-the compilations found in the cache after the first bench).
-
-Rows on files that are being rewritten: the old text of a row must still be found exactly
-once, so a rewrite of its statement makes ``make mutants`` fail on that row until it is
-redrawn (the table's header gives the procedure). The rows by unit: the observability unit
-m03, m08, m12, m21, m23, m24, m26, m27, m28; the exact-match engine m09; the buffer manager
-m16; the table-access logic of the prefix engine m14, of the resolver m01, of the editor m17;
-the replicator m05; the aggregator m04, m11, m25; the editor and dispatcher m02, m07, m10,
-m15, m18, m19, m30; the parser m06, m13, m20, m29; the control unit m22.
+Run as a whole on the joined RTL of this release (``make mutants`` as the last stage of
+``.ci/run``, on a clean clone with an empty HOME, four at a time, 495 s): 30 rows applied, 25
+killed by their tests, 4 surviving and proved equivalent (m01, m13, m18, m28), 1 waived (m03);
+``mutants: PASS``. Two rows followed the common table-access front end: m01's statement was
+rewritten in place (the captured index is the cell's field ``ta.idx``), so the row holds it as
+it reads now and its invariant proof reads the cell's names (both tasks pass); m17's statement
+(the editor's table-access response valid) moved into the common cell, so the row was redrawn
+from ``rtl/ped/ita_ped.sv`` as the table's header says (the reset value of the transmit
+underrun event), and the run ``ped/lab/reset`` kills it. A row whose old text is no longer
+found exactly once fails the target until it is redrawn.
 
 What this environment does not do yet
 -------------------------------------
