@@ -240,7 +240,7 @@ field is 0 when ``vld`` is 0.
 ``acl_hit_evt_t``: ``vld`` (= ``o_res.vld && o_res.hit``), ``idx`` (= ``o_res.index``),
 ``bytes`` (the lookup's ``meta.len``). It is emitted for every hit, whatever the resolver then
 decides; the counters it feeds (packets and bytes per entry, 64-bit, in the observability
-unit's counter SRAM) are not built yet.
+unit's counter SRAM) are not built yet. Every field of the hit event is 0 when ``vld`` is 0.
 
 Pipeline and latency
 --------------------
@@ -328,7 +328,8 @@ Control word: bit 0 ``valid``; bit 1 ``ipv6`` (write: commit an IPv6 entry at th
 from staging A and B; read: the slot is the lower half of an IPv6 entry); bit 2 ``upper`` (read
 only, ignored on a write: the slot is the upper half of the IPv6 entry at the slot below);
 bits 39:8 the action (section "Action"); other bits 0 on a read, ignored on a write. An upper
-half reads its action as 0.
+half reads its action as 0. A slot that is not valid reads ``valid`` 0, ``ipv6`` 0 and
+``upper`` 0, and action 0 until a commit at the slot writes one.
 
 Staging writes (words 0 to 7) go to one staging register of the unit, whatever the slot
 field of the index; they change no slot and no lookup sees them. Staging keeps its contents
@@ -370,7 +371,10 @@ Commit and atomicity
 A lookup sees every entry either as it was before a commit or as it is after it, never a mix:
 
 * the slot flops (value, mask, valid, upper) of one commit, both slots of an IPv6 entry and
-  the invalidated partner included, are written at one clock edge ``E``;
+  the invalidated partner included, are written at one clock edge ``E``, the edge that ends
+  the cycle after the request (a request that waits for the init sweep or for a commit in
+  progress is served in the cycle after it ends); a default-action write takes effect at the
+  same edge;
 * a lookup samples all of them in its cycle 1: one whose cycle 1 ends at ``E`` or before
   sees the old entry, any later one the new entry;
 * the action RAM (``ita_ram_1r1w``, a read in the same cycle as the write returns the old
@@ -387,7 +391,7 @@ Init sweep
 
 After reset every slot is invalid and not an upper half (flops, reset), the staging register
 and the default action are 0, and both shadow RAMs are written to zero, one slot per cycle;
-``o_init_done`` rises after ``NSLOTS`` cycles (Edge 512, Lab-min 16). The action RAM is not
+``o_init_done`` rises ``NSLOTS`` cycles after the reset's release (Edge 512, Lab-min 16). The action RAM is not
 cleared: it is read only at the index of a valid slot, and every valid slot was committed with
 its action.
 

@@ -160,7 +160,8 @@ seed 0, not symmetric):
 is answered 2 cycles after its request (one access outstanding, as the bus defines); the block has no init sweep (its configuration is in
 reset flops) and never claims a lookup slot. A frame takes its use's whole configuration in
 one cycle (cycle 3), so a configuration write changes the hash of a frame either wholly or
-not at all.
+not at all. A write takes effect at the end of the cycle after its request: a frame whose
+cycle 3 is that cycle or earlier uses the old configuration, a later frame the new one.
 
 Implementation
 --------------

@@ -35,8 +35,8 @@ configurations and have the same ports with the port count fixed.
      - tx[p]
      - egress AXI4-Stream; tuser on the last beat asks the MAC to abort the frame
    * - ``i_tx_pause[p]``
-     - any
-     - level, 1 = start no new frame on the port (synchronized inside)
+     - tx[p]
+     - level synchronous to ``i_tx_clk[p]``, 1 = start no new frame on the port
    * - ``i_inj_*``, ``o_inj_tready``
      - ctrl
      - CPU inject AXI4-Stream slave; every frame starts with the 16-byte inject header

@@ -39,7 +39,8 @@ Parse result (PRS to RSV and EM)
 
 ``parse_result_t``, one per frame, in frame order, at most one per cycle, with
 ``o_res_vld``. It carries the frame's ``sop_meta_t``, the presence vector (``hdr_bit_e``
-positions), header offsets from frame byte 0 (``hdr_offsets_t``), the parse-stop flag (a third
+positions: ETH 0, VLAN0 1, VLAN1 2, MPLS0 3, MPLS1 4, IPV4 5, IPV6 6, EXT0 7, EXT1 8, TCP 9,
+UDP 10, PAYLOAD 11), header offsets from frame byte 0 (``hdr_offsets_t``), the parse-stop flag (a third
 IPv6 extension header, an MPLS stack deeper than two labels, or headers past the 256-byte
 parse window: parsing stops there without a malformed mark), MAC addresses, EtherType, VLAN
 TCIs, MPLS label stack entries, IP addresses (IPv4 in bits 31:0), protocol or final next

@@ -360,8 +360,8 @@ lookup at that level, or one whose path ended above it). After ``TA_CLAIM_WAIT``
 waiting the engine raises ``o_ta_stall`` for one cycle (again every 16 cycles while it waits);
 the top ORs it into the parser's result hold, which holds the next parse result one cycle; the
 empty slot reaches level ``k`` ``k`` cycles later and the access takes it. Every response comes
-two cycles after the access is served. Accesses that arrive during the init sweep wait for its
-end.
+two cycles after the access is served. Accesses that arrive during the init sweep, root and
+status reads included, wait for its end (init_done therefore reads 1).
 
 Ordering: a node write in cycle ``t`` is seen by every lookup that reads that entry after
 ``t``; a root write in cycle ``t`` by every lookup with its key in a later cycle. A table-access

@@ -82,6 +82,12 @@ for every copy):
      - all zero except ``trap_hdr`` = 1
      - the descriptor's (``TRAP_COPY`` from the resolver)
 
+``egress_vlan_op`` gives a list entry's tag operation: an untagged frame gets ``VOP_NONE`` to an
+untagged entry and ``VOP_PUSH`` (entry VID) to a tagged one; a frame tagged with a VID other
+than 0 gets ``VOP_POP`` to an untagged entry and ``VOP_NONE`` to a tagged one; a priority-tagged
+frame gets ``VOP_POP`` to an untagged entry and ``VOP_REWRITE`` (to the entry VID) to a tagged
+one.
+
 The priority-tag case of ``egress_vlan_op`` (ingress tag with VID 0 towards a tagged egress:
 ``VOP_REWRITE``) needs to know that the ingress tag's own VID was 0; the descriptor's ``vid``
 is the ingress VLAN (the port's default VID for a priority tag), so the resolver marks a

@@ -368,7 +368,9 @@ VID              12      descriptor ``vid`` (ingress VLAN)
 IP_PROTO         8       parse result ``ip_proto``
 L4_SPORT         16      parse result ``l4_sport``
 L4_DPORT         16      parse result ``l4_dport``
-PRESENT          12      parse result ``present`` (``hdr_bit_e``), e.g. mask bit HDR_IPV6
+PRESENT          12      parse result ``present`` (``hdr_bit_e``: ETH 0, VLAN0 1, VLAN1 2,
+                         MPLS0 3, MPLS1 4, IPV4 5, IPV6 6, EXT0 7, EXT1 8, TCP 9, UDP 10,
+                         PAYLOAD 11), e.g. mask bit HDR_IPV6
 MAC_DA, MAC_SA   48 each parse result ``mac_da``, ``mac_sa``
 IP_SRC, IP_DST   128     parse result ``ip_src``, ``ip_dst`` (IPv4 in bits 31:0, upper zero)
 ================ ======= =================================================================
@@ -390,7 +392,7 @@ Bits     Field       Meaning
 67:64    SRC_PORT    as in the trigger
 81:68    LEN         descriptor ``len`` (bytes)
 89:82    CAP_LEN     bytes recorded, min(counted length, 128)
-91:90    ACTION      as in the trigger
+91:90    ACTION      as in the trigger: 0 forward, 1 group, 2 drop
 95:92    DST_PORT
 105:96   GROUP
 111:106  DROP        the drop reason at the join, as in the trigger

@@ -23,54 +23,89 @@ most significant bits (SystemVerilog packed order). The taps form ``trc_bus_t``,
 ``trc_stage_e``:
 
 ===== ========== ============================================================================
-Stage Name       When the record is made, and what it holds
+Stage Name       When the record is made, and what it holds (bits of ``data``)
 ===== ========== ============================================================================
 0     TRC_ING    the frame's first word is taken on the core bus from the ingress aggregator
-                 into the parser (``sop``, valid and ready): ``trc_ing_t`` = source port, inject
-                 mode, inject port, inject queue, length, drop reason DROP_NONE, ingress
-                 timestamp bits 23:0, from the word's ``sop_meta_t``. Or the aggregator drops
-                 the traced inject frame (below): source port = the CPU port, the inject
-                 header's mode, port and queue (as decoded, also from an invalid header),
-                 length = the payload bytes received, the drop reason, timestamp 0; ``last``
-1     TRC_PRS    the parse result leaves the parser (``o_res_vld``): ``trc_prs_t`` = presence
-                 vector, malformed cause (MAL_NONE when not malformed), fragmented, parse
-                 stop, EtherType, IP protocol, TTL or hop limit, VID of the outer tag (0
-                 without a tag; ``vlan0_tci`` bits 11:0 when the outer tag is present)
+                 into the parser (``sop``, valid and ready): ``trc_ing_t`` = 56:53 source port,
+                 52:51 inject mode, 50:47 inject port, 46:44 inject queue, 43:30 length, 29:24
+                 drop reason DROP_NONE, 23:0 ingress timestamp bits 23:0, from the word's
+                 ``sop_meta_t``. Or the aggregator drops the traced inject frame (below):
+                 source port = the CPU port, the inject header's mode, port and queue (as
+                 decoded, also from an invalid header), length = the payload bytes received,
+                 the drop reason, timestamp 0; ``last``
+1     TRC_PRS    the parse result leaves the parser (``o_res_vld``): ``trc_prs_t`` = 60:49
+                 presence vector, 48:46 malformed cause (MAL_NONE when not malformed), 45
+                 fragmented, 44 parse stop, 43:28 EtherType, 27:20 IP protocol, 19:12 TTL or
+                 hop limit, 11:0 VID of the outer tag (0 without a tag; ``vlan0_tci`` bits 11:0
+                 when the outer tag is present)
 2     TRC_EM     the exact-match results reach the resolver, for a frame whose lookups were
                  made (not for a directed inject frame, a malformed frame or a frame with a
-                 bad inject header): ``trc_em_t`` = destination hit, destination, where
-                 (0 hash-0 bucket, 1 hash-1 bucket, 2 CAM), location bits 13:0; the same
-                 four fields of the source lookup
+                 bad inject header): ``trc_em_t`` = 57 destination hit, 56:45 destination
+                 (56:55 kind, 54:45 port or group index), 44:43 where, 42:29 location bits
+                 13:0; 28 source hit, 27:16 source destination (27:26 kind, 25:16 index),
+                 15:14 where, 13:0 location
 3     TRC_LPM    the prefix-match result reaches the resolver, only for a frame whose prefix
-                 lookup was made (routable header to the router MAC): ``trc_lpm_t`` = family
-                 (``lpm_family_e``), hit, next hop
+                 lookup was made (routable header to the router MAC): ``trc_lpm_t`` = 14:13
+                 family, 12 hit, 11:0 next hop
 4     TRC_RSV    the packet descriptor leaves the resolver (``o_desc_vld``): ``trc_rsv_t`` =
-                 action, destination port, destination queue, group, drop reason, trap
-                 reason, copy to CPU, mirror, routed (``rw.routed``), next hop (``rw.nhop``),
-                 ingress VLAN, traffic class
+                 58:57 action, 56:53 destination port, 52:50 destination queue, 49:40 group,
+                 39:34 drop reason, 33:30 trap reason, 29 copy to CPU, 28 mirror, 27 routed
+                 (``rw.routed``), 26:15 next hop (``rw.nhop``), 14:3 ingress VLAN, 2:0
+                 traffic class
 5     TRC_BM     the buffer manager's decision on the frame, once per frame: ``trc_bm_t`` =
-                 admitted, mcast, drop reason, queue id, head cell, cells. Made at the join
+                 42 admitted, 41 mcast, 40:35 drop reason, 34:28 queue id (global queue id:
+                 port x NQUEUES + queue), 27:14 head cell, 13:0 cells. Made at the join
                  for a frame dropped there (error mark, descriptor action drop, buffer
-                 exhausted; mcast 0, queue id 0) and for a frame handed to the replicator (admitted 1, mcast 1,
-                 queue id 0); made at the enqueue stage for a unicast frame (admitted 1 with
-                 its global queue id, or admitted 0 with DROP_ADMISSION or
-                 DROP_NO_DESCRIPTOR)
+                 exhausted; mcast 0, queue id 0) and for a frame handed to the replicator
+                 (admitted 1, mcast 1, queue id 0); made at the enqueue stage for a unicast
+                 frame (admitted 1 with its global queue id, or admitted 0 with
+                 DROP_ADMISSION or DROP_NO_DESCRIPTOR)
 6     TRC_MCR    the outcome of each copy request of the replicator, decided by the buffer
-                 manager's enqueue stage: ``trc_mcr_t`` = enqueued, drop reason (DROP_NONE when
-                 enqueued), port, queue, VLAN operation and VID of the copy, trap reason of
-                 the copy; for a frame without any copy, one record with enqueued 0 and
-                 DROP_EMPTY_GROUP (port, queue and the rest zero)
+                 manager's enqueue stage: ``trc_mcr_t`` = 31 enqueued, 30:25 drop reason
+                 (DROP_NONE when enqueued), 24:21 port, 20:18 queue, 17:16 VLAN operation,
+                 15:4 VID of the copy, 3:0 trap reason of the copy; for a frame without any
+                 copy, one record with enqueued 0 and DROP_EMPTY_GROUP (port, queue and the
+                 rest zero)
 7     TRC_ENQ    the queue manager takes an enqueue request (``enq_req_t``) of the frame or
-                 of one copy: ``trc_enq_t`` = port, queue, mcast, head cell, cells, enqueue
-                 timestamp bits 23:0 (the timestamp the queue manager writes as ``ts_enq``)
+                 of one copy: ``trc_enq_t`` = 59:56 port, 55:53 queue, 52 mcast, 51:38 head
+                 cell, 37:24 cells, 23:0 enqueue timestamp bits 23:0 (the timestamp the queue
+                 manager writes as ``ts_enq``)
 8     TRC_DEQ    the queue manager's dequeue response (``deq_rsp_t``) of the frame or copy:
-                 ``trc_deq_t`` = port, queue, head cell, length, sojourn (timestamp of the
-                 response cycle minus ``ts_enq``, saturated at 2^24 - 1)
+                 ``trc_deq_t`` = 58:55 port, 54:52 queue, 51:38 head cell, 37:24 length, 23:0
+                 sojourn (timestamp of the response cycle minus ``ts_enq``, saturated at
+                 2^24 - 1)
 9     TRC_EDIT   the editor's edits (chapter "Packet editor and dispatcher"):
-                 ``trc_edit_t``
+                 ``trc_edit_t`` = 51:48 port, 47 routed, 46:45 VLAN operation, 44:43 inner VLAN
+                 operation, 42:41 MPLS operation, 40 trap header, 39:34 net length change in
+                 bytes (two's complement), 33:20 length after the edits, 19:12 TTL, hop limit
+                 or MPLS TTL written (0 where none), 11:0 outer VID after the edits (0
+                 untagged, and on the CPU port)
 10    TRC_TX     the frame or copy handed to the MAC or the trap port, or aborted (chapter
-                 "Packet editor and dispatcher"): ``trc_tx_t``
+                 "Packet editor and dispatcher"): ``trc_tx_t`` = 52:49 port, 48:35 length, 34
+                 aborted, 33:32 cause (aborted: 0 frame marked in error, 1 port-clock reset,
+                 2 transmit disabled), 31:0 timestamp (core cycle of the record)
 ===== ========== ============================================================================
+
+Bits above a record's most significant field are 0. The enumerations the records carry
+(``ita_pkg``):
+
+* inject mode: 0 none (MAC port), 1 pipeline, 2 directed, 3 reserved (invalid header);
+* drop reason (``drop_reason_e``): 0 NONE, 1 ING_OVERFLOW, 2 RUNT, 3 OVERSIZE, 4 MAC_ERROR,
+  5 RX_DISABLED, 6 MALFORMED, 7 UNKNOWN_VLAN, 8 VLAN_FILTER, 9 SAME_PORT, 10 DISCARD_ENTRY,
+  11 NO_ROUTE, 12 TTL_EXPIRED, 13 ADMISSION, 14 BUF_EXHAUSTED, 15 NO_DESCRIPTOR,
+  16 EMPTY_GROUP, 17 NEXT_HOP, 18 IP_EXCEPTION, 19 TX_DISABLED, 20 INJECT_HEADER,
+  21 SRC_DISCARD, 22 TX_ABORT_RESET, 23 TX_ABORT_BAD;
+* presence vector: bit ETH 0, VLAN0 1, VLAN1 2, MPLS0 3, MPLS1 4, IPV4 5, IPV6 6, EXT0 7,
+  EXT1 8, TCP 9, UDP 10, PAYLOAD 11;
+* malformed cause: 0 none, 1 version, 2 IHL, 3 length, 4 truncated, 5 checksum;
+* exact-match destination kind: 0 port, 1 group, 2 discard, 3 trap; where: 0 hash-0 bucket,
+  1 hash-1 bucket, 2 CAM;
+* prefix family: 0 IPv4, 1 IPv6, 2 MPLS;
+* action: 0 forward, 1 group, 2 drop;
+* trap reason (``trap_reason_e``): 0 NONE, 1 RESERVED_MC, 2 EM_ENTRY, 3 TTL_EXPIRED, 4 ROUTE,
+  5 ROUTER_MAC, 6 COPY, 7 INJECT_DIRECTED, 8 NO_ROUTE, 9 IP_EXCEPTION;
+* VLAN operation: 0 none, 1 push, 2 pop, 3 rewrite; MPLS operation: 0 none, 1 push, 2 pop,
+  3 swap.
 
 The editor and transmit taps belong to the packet editor and dispatcher and are described in
 its chapter (``o_trc_edit`` and ``o_trc_tx`` of ``ita_ped``).

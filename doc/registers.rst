@@ -20,7 +20,7 @@ General rules
 * Unmapped address: a read returns ``RDATA = 0`` with ``RRESP = SLVERR`` (2'b10); a write
   changes nothing and returns ``BRESP = SLVERR``. Every address not listed below is unmapped,
   and so is the per-port block of every port at or above ``CONFIG0.PORTS``, and every
-  per-unit interrupt register of a unit number at or above 6.
+  per-unit interrupt register of a unit number at or above 10.
 * Read-only register: a write changes nothing and returns ``OKAY``.
 * Write-only register (``IRQ_SET``): a read returns 0 with ``OKAY``.
 * Reserved bits (not listed in a register's field table) read as 0; writes to them are
@@ -72,7 +72,7 @@ Address     Name                 Access Function
 0x1004+16p  PORT_MAX_LEN(p)      RW     MAC port p: largest accepted frame, bytes
 =========== ==================== ====== ===================================================
 
-``u`` is an interrupt unit number 0 to 5 (table "Interrupt units"); ``p`` is a MAC port
+``u`` is an interrupt unit number 0 to 9 (table "Interrupt units"); ``p`` is a MAC port
 0 to ``CFG.NPORTS - 1``.
 
 Global registers
@@ -341,7 +341,9 @@ Bit   Event             Unit   Source
 4     TA_TIMEOUT        CTL    a table access timed out (set by CTL itself)
 5     INIT_DONE         CTL    STATUS.INIT_DONE rose (set by CTL itself)
 6     PED_UNDERRUN      PED    egress underrun (never expected)
-7     RSV_TRAP          RSV    a frame was trapped to the CPU port
+7     RSV_TRAP          RSV    set with each descriptor that delivers a frame to the CPU
+                               port with a trap reason (resolver chapter), also when the
+                               buffer manager then drops the frame for its error mark
 8     EM_LEARN_FAIL     EM     the learn engine found no free entry for a new address
 9     EM_LEARN_NTF      EM     the learn-notify queue reached its programmed fill level
 10    EM_AGE_OUT        EM     the aging sweeper removed an entry (notify enabled)
@@ -378,7 +380,7 @@ IRQ_SUMMARY (0x0200, RO)
   ===== ===== ====== ===================================================================
   Bits  Name  Reset  Description
   ===== ===== ====== ===================================================================
-  5:0   UNIT  0      bit u: IRQ_PENDING has a bit of unit u
+  9:0   UNIT  0      bit u: IRQ_PENDING has a bit of unit u
   31    ANY   0      IRQ_PENDING is not zero (the state that drives o_irq)
   ===== ===== ====== ===================================================================
 
@@ -438,6 +440,7 @@ PORT_MAX_LEN(p) (0x1004 + 16p, RW)
   ===== ======= ================ ==========================================================
 
   A written value above CFG.MAX_FRAME_B is stored as CFG.MAX_FRAME_B (and reads back so).
+  A value below 60 acts as 60 at the aggregator (it reads back as written).
   Bits 31:14 of the write data are ignored (after the strobes are applied, only bits 13:0
   are taken; for example writing 0xFFFF_FFFF stores CFG.MAX_FRAME_B).
 

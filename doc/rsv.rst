@@ -372,7 +372,9 @@ Every descriptor carries ``vid`` (ingress VID), ``tc``, ``present``, ``off``, ``
 outer ingress tag is present with VID 0: a priority tag; the replicator needs it for the
 priority-tag case of a copy's tag operation, :doc:`mcr`). ``group``, ``rep_base``,
 ``rep_len``, ``excl_src`` are set for ``ACT_GROUP`` only (0 otherwise); ``rep_base``,
-``rep_len`` and ``excl_src`` are the group table's entry of ``group``.
+``rep_len`` and ``excl_src`` are the group table's entry of ``group``. Fields not named for an
+outcome are 0 (``dst_port`` of a group or a dropped frame, ``dst_queue`` and ``trap_reason`` of
+a dropped frame).
 
 Bridged frames: ``rw.routed = 0``, ``rw.nhop = 0``, ``rw.vlan_vid`` = ingress VID,
 ``rw.vlan1_op`` = ``VOP_NONE``. ``rw.vlan_op`` for known unicast, from the VLAN table's
