@@ -2,8 +2,11 @@
 # Clocks of the specification: core 625 MHz, MAC ports 390.625 MHz, control 200 MHz. The
 # domains are asynchronous to each other; every crossing is a common cell, constrained as
 # such below (clock-domain crossings).
-# Every data port has an input or output delay of 20 percent of its clock period against the
-# clock of its domain.
+# Every data port has against the clock of its domain a maximum input or output delay of 20
+# percent of its clock period (setup) and a minimum delay of 0 (hold: an input may change at
+# the clock edge itself). Every clock has an uncertainty for setup and for hold (the source's
+# jitter and the skew between the clock trees of units laid out one by one). Inputs are
+# driven by the platform's synthesis driver cell, outputs carry a library load (end of file).
 
 # The flow takes the synthesis delay target from the first "set clk_period <value>" line: the
 # core clock period is written so.
@@ -11,6 +14,9 @@ set clk_period 1600
 set port_period 2560
 set ctrl_period 5000
 set io_pct 0.2
+# Clock uncertainty (ps): setup, hold.
+set unc_setup 50
+set unc_hold 25
 
 create_clock -name core_clk -period $clk_period [get_ports i_core_clk]
 create_clock -name ctrl_clk -period $ctrl_period [get_ports i_ctrl_clk]
@@ -137,12 +143,22 @@ if {[llength $rst_pins] > 0} {
 }
 
 
-# Port delays, each against its own domain.
-set_input_delay [expr $clk_period * $io_pct] -clock core_clk [get_ports i_core_rst_n]
+# Port delays, each against its own domain: maximum io_pct of the period, minimum 0.
+proc ita_in_delay {period clk ports} {
+  global io_pct
+  set_input_delay -max [expr {$period * $io_pct}] -clock $clk $ports
+  set_input_delay -min 0 -clock $clk $ports
+}
+proc ita_out_delay {period clk ports} {
+  global io_pct
+  set_output_delay -max [expr {$period * $io_pct}] -clock $clk $ports
+  set_output_delay -min 0 -clock $clk $ports
+}
+ita_in_delay $clk_period core_clk [get_ports i_core_rst_n]
 set ctrl_in [get_ports {i_ctrl_rst_n i_inj_* i_trap_tready i_axi_*}]
-set_input_delay [expr $ctrl_period * $io_pct] -clock ctrl_clk $ctrl_in
+ita_in_delay $ctrl_period ctrl_clk $ctrl_in
 set ctrl_out [get_ports {o_inj_tready o_trap_* o_axi_* o_irq}]
-set_output_delay [expr $ctrl_period * $io_pct] -clock ctrl_clk $ctrl_out
+ita_out_delay $ctrl_period ctrl_clk $ctrl_out
 # The flattened netlist has one bus per MAC stream signal over all ports: bits 64*p+b of the
 # data and 8*p+b of the keep belong to port p.
 proc ita_bus_bits {name p w} {
@@ -155,10 +171,25 @@ proc ita_bus_bits {name p w} {
 for {set p 0} {$p < $nports} {incr p} {
   set rx_in [concat [get_ports "i_rx_rst_n\[$p\] i_rx_tvalid\[$p\] i_rx_tlast\[$p\]
     i_rx_tuser\[$p\]"] [ita_bus_bits i_rx_tdata $p 64] [ita_bus_bits i_rx_tkeep $p 8]]
-  set_input_delay [expr $port_period * $io_pct] -clock rx_clk_$p $rx_in
+  ita_in_delay $port_period rx_clk_$p $rx_in
   set tx_in [get_ports "i_tx_rst_n\[$p\] i_tx_tready\[$p\] i_tx_pause\[$p\]"]
-  set_input_delay [expr $port_period * $io_pct] -clock tx_clk_$p $tx_in
+  ita_in_delay $port_period tx_clk_$p $tx_in
   set tx_out [concat [get_ports "o_tx_tvalid\[$p\] o_tx_tlast\[$p\] o_tx_tuser\[$p\]"] \
     [ita_bus_bits o_tx_tdata $p 64] [ita_bus_bits o_tx_tkeep $p 8]]
-  set_output_delay [expr $port_period * $io_pct] -clock tx_clk_$p $tx_out
+  ita_out_delay $port_period tx_clk_$p $tx_out
 }
+
+set_clock_uncertainty -setup $unc_setup [all_clocks]
+set_clock_uncertainty -hold $unc_hold [all_clocks]
+
+# Driver and load: every data input driven by BUFx2 (the platform's synthesis driver cell),
+# every output loaded by the inputs of four BUFx2 (read from the library; a missing cell is
+# an error, not a port without load).
+set drv_cell BUFx2_ASAP7_75t_R
+set drv_pins [get_lib_pins -quiet */$drv_cell/A]
+if {[llength $drv_pins] == 0} {
+  error "SDC: library cell $drv_cell not found (driver and load of the ports)"
+}
+set port_load [expr {4.0 * [get_property [lindex $drv_pins 0] capacitance]}]
+set_driving_cell -lib_cell $drv_cell -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]

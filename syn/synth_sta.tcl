@@ -8,10 +8,14 @@
 #
 # Before placement the netlist has no wire delay and no buffering: a net with many loads
 # (a reset tree, a RAM address to many macro tiles) has the slew of one gate driving every
-# pin. The reset trees are left out of this report: paths that start at a reset input or
-# at a register whose name holds "rst" (the reset synchronizers and the reset registers of
-# the units) are not timed here; they are timed after buffering in the layout flow. Every
-# path line gives the largest fanout on its path so that an unbuffered net can be told.
+# pin. The reset trees are left out of this report: paths that start at a reset input port
+# or at a flip-flop of a reset synchronizer are not timed here; they are timed after
+# buffering in the layout flow. The reset synchronizers (ita_reset_sync) are found by
+# structure, not by name: their flip-flops are the only ones of the design with an
+# asynchronous clear or preset pin (house style: every other register is reset
+# synchronously), and each must be one of the two flip-flops sync_r of such a cell, or the
+# script stops. Every other path is timed. Every path line gives the largest fanout on its
+# path so that an unbuffered net can be told.
 #
 # Reports: timing.rpt (WNS, TNS, worst slack, the worst paths of each clock), cross.rpt
 # (paths whose logic lies in more than one unit, the named crossings), summary.txt (worst
@@ -40,14 +44,33 @@ foreach inst [get_cells -quiet u_esw*] {
 }
 read_sdc $::env(ITA_SDC)
 
-# Reset trees out of this report (see the header).
+# Reset trees out of this report (see the header): the flip-flops with an asynchronous clear
+# or preset pin, each checked to be a reset synchronizer's, and the reset input ports.
 set rst_from {}
 foreach reg [all_registers -cells] {
-  if {[string match -nocase *rst* [get_full_name $reg]]} {
-    lappend rst_from $reg
+  set async 0
+  foreach pin [get_pins -quiet -of_objects $reg -filter "direction==input"] {
+    if {[get_property $pin lib_pin_name] in {RESET SET RESETN SETN CLR PRE CLRN PREN}} {
+      set async 1
+    }
   }
+  if {!$async} {
+    continue
+  }
+  set name [get_full_name $reg]
+  if {![regexp {sync_r} $name]} {
+    error "synth_sta: $name has an asynchronous clear or preset but is not a flip-flop\
+      sync_r of a reset synchronizer"
+  }
+  lappend rst_from $reg
 }
-set rst_ports [get_ports -quiet *rst_n*]
+if {[llength $rst_from] == 0} {
+  error "synth_sta: no reset synchronizer flip-flop (asynchronous clear) found"
+}
+set rst_ports [get_ports -quiet {*_rst_n*}]
+if {[llength $rst_ports] == 0} {
+  error "synth_sta: no reset input port found"
+}
 if {[llength $rst_from] > 0} {
   set_false_path -from $rst_from
 }
@@ -84,8 +107,13 @@ set out $::env(ITA_OUT)
 file mkdir $out
 set fh [open $out/timing.rpt w]
 puts $fh "Setup timing at the slow corner after synthesis, no wire delay, no buffering."
-puts $fh "Reset-tree paths not timed here: [llength $rst_from] registers,\
-  [llength $rst_ports] ports."
+puts $fh "Not timed here: the paths from the [llength $rst_ports] reset input ports and\
+  from the [llength $rst_from] flip-flops of the reset synchronizers (reset trees, timed\
+  after buffering in the layout flow):"
+foreach reg $rst_from {
+  puts $fh "  [get_full_name $reg]"
+}
+puts $fh "Every other path is timed."
 close $fh
 report_tns -digits 1 >> $out/timing.rpt
 report_wns -digits 1 >> $out/timing.rpt

@@ -4,10 +4,15 @@
 # domains asynchronous to each other, every crossing a common cell and constrained as one
 # (clock-domain crossings, below; the same rules as the whole-design constraints).
 #
-# Port delays: every data port of the unit, that is every input other than a clock (resets
-# included, as in the whole-design constraints) and every output, has an input or output
-# delay of 20 percent of the period of its domain's clock, against that clock. A path from
-# an input through logic to an output of the unit has 60 percent of the period.
+# Ports (the same rules as the whole-design constraints): every data port of the unit, that
+# is every input other than a clock (resets included) and every output, has against its
+# domain's clock a maximum input or output delay of 20 percent of the period (setup: a path
+# from an input through logic to an output of the unit has 60 percent of the period) and a
+# minimum delay of 0 (hold: a neighbour may change an input at the clock edge itself, so that
+# a hold check at a unit port depends on this unit's placement and clock tree). Every clock
+# has an uncertainty for setup and for hold (the source's jitter and the skew between the
+# clock trees of units laid out one by one, which no unit's own tree sees). Inputs are driven
+# by the platform's synthesis driver cell, outputs carry a library load (below).
 #
 # The flow takes the clock period for the synthesis delay target from a line
 # "set clk_period <value>"; the core clock period is written so.
@@ -15,6 +20,9 @@ set clk_period 1600
 set port_period 2560
 set ctrl_period 5000
 set io_pct 0.2
+# Clock uncertainty (ps): setup, hold.
+set unc_setup 50
+set unc_hold 25
 
 # Clocks: the core clock port is i_clk (most units) or i_core_clk (ING).
 set core_clk_port [get_ports -quiet {i_clk i_core_clk}]
@@ -186,12 +194,29 @@ foreach port [all_inputs -no_clocks] {
   dict lappend in_ports [ita_port_clock [get_full_name $port]] $port
 }
 dict for {clk ports} $in_ports {
-  set_input_delay [expr {[ita_period $clk] * $io_pct}] -clock $clk $ports
+  set_input_delay -max [expr {[ita_period $clk] * $io_pct}] -clock $clk $ports
+  set_input_delay -min 0 -clock $clk $ports
 }
 set out_ports [dict create]
 foreach port [all_outputs] {
   dict lappend out_ports [ita_port_clock [get_full_name $port]] $port
 }
 dict for {clk ports} $out_ports {
-  set_output_delay [expr {[ita_period $clk] * $io_pct}] -clock $clk $ports
+  set_output_delay -max [expr {[ita_period $clk] * $io_pct}] -clock $clk $ports
+  set_output_delay -min 0 -clock $clk $ports
 }
+
+set_clock_uncertainty -setup $unc_setup [all_clocks]
+set_clock_uncertainty -hold $unc_hold [all_clocks]
+
+# Driver and load: every data input driven by BUFx2 (the platform's synthesis driver cell),
+# every output loaded by the inputs of four BUFx2 (read from the library; a missing cell is
+# an error, not a port without load).
+set drv_cell BUFx2_ASAP7_75t_R
+set drv_pins [get_lib_pins -quiet */$drv_cell/A]
+if {[llength $drv_pins] == 0} {
+  error "SDC: library cell $drv_cell not found (driver and load of the ports)"
+}
+set port_load [expr {4.0 * [get_property [lindex $drv_pins 0] capacitance]}]
+set_driving_cell -lib_cell $drv_cell -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
