@@ -58,6 +58,10 @@ export MACRO_PLACE_HALO = 2 2
 # A unit with many ports for its cells gets a die sized for its pins instead
 # (syn/unit/floorplan_pins.tcl lowers the utilization before the floorplan is made).
 export PRE_FLOORPLAN_TCL = $(ITA_ROOT)/syn/unit/floorplan_pins.tcl
+# Hold repair with room for the delay buffers that the ports' minimum delay of 0 asks for
+# (syn/unit/hold_repair.tcl).
+export PRE_CTS_TCL = $(ITA_ROOT)/syn/unit/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ITA_ROOT)/syn/unit/hold_repair.tcl
 # A unit with more than 64 RAM macros gets them placed in a regular array
 # (syn/unit/macro_grid.tcl); the macro placer places those of the other units.
 export MACRO_PLACEMENT_TCL = $(ITA_ROOT)/syn/unit/macro_grid.tcl
