@@ -112,8 +112,12 @@ Hazards and how they are resolved
 
 * Clock crossings: only the request and answer words (handshake synchronizers, data stable
   from capture to acknowledge), the interrupt level (two-flop synchronizer), the core reset
-  (reset synchronizer, for the front end's core-up level) and the control reset (reset
-  synchronizer, for the register file's request state) cross. No other signal does.
+  (reset synchronizer, then a two-flop synchronizer: the front end's core-up level) and the
+  control reset (reset synchronizer, then a two-flop synchronizer: the register file's
+  request state) cross. No other signal does. A reset synchronizer's output asserts without
+  a clock; the two flops make each level a register of its clock, so that every register it
+  selects takes it at the same edge (else, at a core reset, the front end's busy flag could
+  clear while B stays empty, a write without a response).
 * One request at a time: the front end starts a request only when none is in flight, a write
   only while B is free and a read only while R is free, so an answer always has a place. The
   register file asserts that no request arrives while it is busy.
@@ -133,16 +137,26 @@ Hazards and how they are resolved
   ROUTER_MAC_HI), never half-written.
 * Resets: either domain may be reset at any time. The crossing cells reset both sides when
   either resets, so a transfer in flight is dropped whole. The front end sees the core reset
-  through its own reset synchronizer: while the core domain is in reset it answers every
+  through its core-up level: while the core domain is seen in reset it answers every
   request at once with SLVERR, and a request in flight when the core reset arrives is
-  answered with SLVERR.
+  answered with SLVERR. The synchronizers' control sides reset at the first or second
+  control edge after the core reset asserts (their own reset synchronizers), the level falls
+  at the second or third: an answer delivered before is the request's real answer, none can
+  come after (asserted, ``a_rsp_core_up``), so every request gets exactly one response. The
+  level rises at least one edge after the request synchronizer's control side leaves reset,
+  so a request started while it is high always crosses.
 * Control reset against the core side. The register file sees the control reset through a
-  reset synchronizer in ``core_clk`` and returns its request state (sequencer and answer
-  register) to idle with it; its registers keep their values. The front end, both
+  reset synchronizer and a two-flop synchronizer in ``core_clk`` (two or three core cycles
+  after the assertion; the sequencer's execute state writes registers that only the core
+  reset clears) and returns its request state (sequencer and answer register) to idle with
+  it; its registers keep their values. A request that reaches it in the cycles before it sees
+  the reset may still be executed; its answer is lost with the answer synchronizer, whose
+  core side resets at the first or second edge. The front end, both
   synchronizers and the register file thus all forget a request from before the reset, and
   no answer of such a request can be taken as the answer of a later one. The reset is
-  released in ``core_clk`` two core cycles after ``i_ctrl_rst_n`` rises, before a new request
-  can cross (at least one control cycle plus the crossing). A table access that the reset
+  released in ``core_clk`` four or five core cycles after ``i_ctrl_rst_n`` rises, before a new
+  request can cross (at least three control cycles plus the crossing; asserted,
+  ``a_req_ctrl_up``). A table access that the reset
   interrupts is not stopped: the engine ends it (answer or timeout) and its outcome goes to
   TA_STATUS, TA_RDATA and, on a timeout, the interrupt status; nobody is answered for it.
   Other requests are served meanwhile. A TA_CTRL write that arrives while that access is
@@ -164,9 +178,11 @@ Concurrent assertions at the end of each module:
 
 * ``ita_ctl_axi``: B and R stay valid and stable until taken; the master keeps AW, W and AR
   valid and stable until taken (an environment check); one request starts at a time; a
-  request is presented only while one is in flight; an answer arrives only for the request
-  in flight and finds its response channel free.
-* ``ita_ctl_regs``: a request arrives only while idle; a table-access end only while waiting
+  request is presented only while one is in flight; an answer arrives only while the core
+  domain is seen up (``a_rsp_core_up``), only for the request in flight, and finds its
+  response channel free.
+* ``ita_ctl_regs``: a request arrives only while the control domain is seen up
+  (``a_req_ctrl_up``) and only while idle; a table-access end only while waiting
   for one or for an access left by a control reset; a TA_CTRL write waits in ``ST_TA_HOLD``
   only behind such an access; the engine is started only while idle; PORT_MAX_LEN never
   holds more than CFG.MAX_FRAME_B; the port index of a decoded per-port access is in range.
@@ -225,4 +241,13 @@ What was run
   (answered OKAY; its request leaves two cycles after the old access ends, with the next
   tag); a responder that holds its answer for two cycles, with and without back-to-back
   answers of other tags: ``a_rsp_pulse`` fails in both.
-* Not run: formal proofs, coverage, synthesis and timing; ``make elab`` of the whole design.
+* After the core and control resets' levels through two-flop synchronizers (this revision;
+  the front end's ``i_core_up`` and the register file's ``i_ctrl_up`` are registers of their
+  clocks): ``make test TB=ctl``, both configurations, its 13 runs each (those above and
+  ``ta_hold``, ``ta_hold2``): 26 of 26 pass; ``make test TB=top CFG=lab``, runs
+  ``reset_domains``, ``reset_traffic``, ``interrupts``, ``table_writes``, and
+  ``reset_domains`` on the Edge-switch: the five pass; ``make lint`` and ``make elab``: clean.
+  A cycle-based simulation takes a reset at one edge in every register, so no run could show
+  the hazard itself; the runs show that the two or three cycles of the synchronizers keep every
+  response (SLVERR at a core reset) and the request-state reset.
+* Not run: formal proofs, coverage, synthesis and timing.

@@ -65,6 +65,20 @@ pointers before either leaves reset. A shorter pulse can leave a crossing FIFO w
 pointers. Software waits for the init-done status bit before it
 programs tables; frames that arrive before it are dropped and counted.
 
+A reset synchronizer's output asserts without a clock, at any point of its clock's period.
+Where a crossing cell (``ita_async_fifo``, ``ita_cdc_handshake``) takes the other side's
+reset through its own reset synchronizer, that reset is only the synchronous reset of the
+side's pointers, toggles and valid flags, all of which it clears; the data registers that it
+does not clear are loaded under those registers, never under the reset. Where a unit acts on another domain's reset with
+state that reset does not clear, it takes the reset synchronizer's output through a two-flop
+synchronizer (``ita_sync_2ff``) first, so that all those registers take the level at the
+same edge: the aggregator's abort of the frames it scheduled from a source in reset, the
+transmit side's abort beat at a core reset, the egress port's count of frames lost to a
+port reset, and the control unit's SLVERR answers at a core reset and its request-state
+reset at a control reset. The level follows the reset's assertion by two or three cycles of
+that clock and its release by two more; the units' chapters state why their guarantees hold
+with that delay.
+
 File lists
 ----------
 

@@ -960,20 +960,29 @@ transmit event, in the order of the frames on the port:
 * **Record.** ``ita_ped_tx`` counts the bytes the MAC takes (``tkeep``) and, in the port
   cycle after the handshake of a frame's last beat (``tvalid``, ``tready``, ``tlast``),
   writes ``ped_tx_rec_t`` (abort mark = ``tuser`` of that beat, bytes) into the port's record
-  crossing, an ``ita_async_fifo`` of four entries into core_clk. Beats carry a mark of
-  whether they entered the output slice with the core domain up; the abort beat of a core
-  reset carries none and makes no record (the core side restarts with its counters). The
+  crossing, an ``ita_async_fifo`` of four entries into core_clk. The abort beat of a core
+  reset carries a mark that it makes no record (the core side restarts with its counters);
+  every other last beat makes one. The
   crossing never overflows: the core side takes one record per cycle within a few cycles,
   while a frame takes at least six port cycles (asserted, ``a_rec_no_overflow``).
 * **Outstanding and owed.** In core_clk ``ita_ped_eport`` counts the frames outstanding:
   first beats written into the transmit FIFO whose record has not come back. The port's
-  reset is seen in core_clk through an ``ita_reset_sync``; the transmit FIFO's write side
-  takes its reset from there too, and no beat is written in the two cycles after its
-  release (the FIFO's own synchronizer of the same reset may release one cycle later). While
-  the port's reset is seen, every outstanding frame becomes *owed* (it was cut on the stream,
-  or flushed from the transmit FIFO with the reset), and so does every first beat written
-  during the reset (lost with the FIFO's reset; the transmit side drops the frame's later
-  beats, which have no first beat). A record that comes back when nothing is outstanding
+  reset is seen in core_clk through an ``ita_reset_sync`` and a two-flop synchronizer
+  (``port_up``, two or three core cycles after the reset asserts): the reset synchronizer's
+  output asserts without a clock, and the counts, the record path and the events must all
+  take the reset at the same edge. The transmit FIFO's write side takes its reset from
+  ``port_up`` and from its own synchronizer of the port's reset, which asserts at once and
+  releases at least one cycle before ``port_up`` rises, so the write side leaves reset
+  exactly when ``port_up`` rises. While ``port_up`` is low, every outstanding frame becomes
+  *owed* (it was cut on the stream, or flushed from the transmit FIFO with the reset), and so
+  does every first beat written then (lost with the FIFO's reset; the transmit side drops
+  the frame's later beats, which have no first beat). A first beat written in the cycles
+  between the reset's assertion and the fall of ``port_up`` is lost with the FIFO's reset
+  too; it is outstanding until ``port_up`` falls and then owed. The record crossing's read
+  side resets with the port's reset by the second core edge: a record taken before that
+  counts its frame as sent, one not taken is lost and its frame owed, so every frame is
+  counted exactly once; no record is visible while ``port_up`` is low (asserted,
+  ``a_rec_port_up``). A record that comes back when nothing is outstanding
   belongs to a frame from before a core reset (its last beat waited in the output slice
   through the reset) and is dropped.
 * **Events.** The port shows one event at a time: an owed frame first (kind reset), else
@@ -1051,13 +1060,21 @@ Resets
   frames flushed from the transmit FIFO are lost to the MAC and counted as
   ``DROP_TX_ABORT_RESET`` (see `Transmit records`_).
 * **Core reset** (``i_rst_n``). The core side restarts empty (contexts, FIFOs, credits). The
-  transmit side sees the core reset through its own ``ita_reset_sync`` (asynchronous assertion
-  as in the transmit FIFO, which empties at the same edge); a frame it is sending is ended with
-  one extra beat carrying ``tlast`` and ``tuser`` (abort, ``tkeep`` = 0x01, data zero), so the
-  MAC sends it with a bad FCS instead of waiting. Beats already in the output slice (two
-  entries) leave before it.
+  transmit side sees the core reset through its own ``ita_reset_sync`` and a two-flop
+  synchronizer (``core_up``): the transmit FIFO's read side resets with its own synchronizer
+  at the first or second port edge after the assertion, ``core_up`` falls at the second or
+  third, and only ``core_up`` selects the transmit side's state, which the core reset does
+  not clear (the open frame, the pending abort, the output slice). A frame it is sending
+  waits for its next beat meanwhile (at the first edge one more beat can still pass) and is
+  ended, when ``core_up`` falls, with one extra beat carrying ``tlast`` and ``tuser`` (abort,
+  ``tkeep`` = 0x01, data zero), so the MAC sends it with a bad FCS instead of waiting. Beats
+  already in the output slice (two entries) leave before it. ``core_up`` rises at most five
+  port cycles after the core reset's release, long before the first frame after the reset
+  (behind the core side's init sweep) reaches the transmit FIFO.
 * The underrun check is disabled while the core domain is in reset and while the abort beat
-  is pending.
+  is pending, and a missed beat counts as an underrun only if ``core_up`` is still high two
+  cycles later (the transmit FIFO empties up to two cycles before ``core_up`` falls); the
+  underrun toggle follows two port cycles after the missed beat.
 
 Tables
 ------
@@ -1103,12 +1120,14 @@ popped.
 overflows, credits plus occupancy never exceed the depth, header FIFO never overflows (CPU),
 transmit FIFO depth against the threshold or the largest frame (elaboration).
 ``ita_ped_gearbox``: header present with a CPU frame's first word, no write while full, beat
-index inside the word, no header beats on a MAC port. ``ita_ped_tx``: no underrun, no frame
-start inside a frame (outside a core reset), no frame start while paused, AXI4-Stream beat
+index inside the word, no header beats on a MAC port. ``ita_ped_tx``: no underrun (a missed
+beat with the core domain still seen up two cycles later), no frame start inside a frame
+(outside a core reset), no frame start while paused, AXI4-Stream beat
 stable while not taken, ``tkeep`` full before the last beat. Transmit records:
 ``ita_ped_eport`` an event taken only when shown (``a_ev_take_vld``), owed and outstanding
 frames inside their counter (``a_owed_no_wrap``), the record crossing never written while
-full (``a_rec_no_overflow``); ``ita_ped_txev`` at most one event merged per cycle
+full (``a_rec_no_overflow``), no record visible while the port's reset is seen
+(``a_rec_port_up``); ``ita_ped_txev`` at most one event merged per cycle
 (``a_ev_gnt_onehot``) and only from a port that shows one (``a_ev_take_vld``), never a
 discarded frame's and an aborted frame's drop event in one cycle (``a_drop_one_writer``),
 the drop queue written only with room (``a_drop_push_room``), the staging register free
@@ -1123,7 +1142,21 @@ within half the sequence number's range. The common cells add theirs
 What was run
 ------------
 
-This revision (Lab-min size: the core-side egress FIFO's head from its RAM's read register
+This revision (the core reset in the transmit side and the port's reset in ``ita_ped_eport``
+through a reset synchronizer and then a two-flop synchronizer, see `Resets`_ and
+`Transmit records`_; the transmit FIFO's write-side hold after a port reset removed, since
+the write side now leaves reset with ``port_up``), with its results:
+
+* ``make test TB=ped`` (both configurations): the 20 runs pass, ``reset`` and ``reset_min``
+  among them. ``make test TB=top CFG=lab``, runs ``reset_domains``, ``reset_traffic``,
+  ``interrupts``, ``table_writes``, and ``reset_domains`` on the Edge-switch: the five pass.
+  ``make lint`` and ``make elab``: clean. A cycle-based simulation takes a reset at one edge
+  in every register, so no run could show the hazard itself; the runs' checks of the
+  streams, the transmit events and trace records and (at the top level) the counters pass
+  with the two or three cycles of the synchronizers.
+* Not run: synthesis, placement and timing of the unit after this change; coverage.
+
+The previous revision (Lab-min size: the core-side egress FIFO's head from its RAM's read register
 (then ``ita_ped_egq``, now the common ``ita_ram_fifo`` with ``HEAD_RAM`` = 1); the editor's plan, header snapshot and previous words in RAMs at the
 frame's entry of its port; the descriptors' side fields in the side RAM until the frame's
 first read (``ita_ped_side``); descriptor fields, pointers and counters in the

@@ -84,19 +84,40 @@ module ita_ctl
   // ---------------------------------------------------------------------------------------
   // ctrl_clk: AXI4-Lite front end
   // ---------------------------------------------------------------------------------------
-  logic     core_up_ctrl;  // core domain out of reset, in ctrl_clk
+  logic     core_rst_in_ctrl_n;  // core reset, asynchronous assertion (ita_reset_sync)
+  logic     core_up_ctrl;  // core domain out of reset: a register of ctrl_clk
   logic     req_vld_ctrl;
   logic     req_rdy_ctrl;
   ctl_req_t req_ctrl;
   logic     rsp_vld_ctrl;
   ctl_rsp_t rsp_ctrl;
 
-  // The core reset, released synchronously to ctrl_clk, tells the front end when requests
-  // can cross; this is the same cell the synchronizers use for the same purpose.
+  // The core reset tells the front end when requests can cross. Out of ita_reset_sync it
+  // asserts without a clock; the front end's request and response registers (busy, request
+  // valid, B, R), which only the control reset clears, take its level only after two flops
+  // of ctrl_clk, so that all of them see it from the same edge (else busy could clear while
+  // B stays empty: a write without a response).
+  // Latency: the synchronizers' control sides reset with the core reset at the first or
+  // second edge after its assertion, core_up_ctrl falls at the second or third. An answer
+  // delivered before that is the real answer of the request in flight; after it none can
+  // come, and the request in flight is answered with SLVERR when core_up_ctrl falls: every
+  // request gets one response. core_up_ctrl rises at least one edge after the request
+  // synchronizer's control side leaves reset, so a request started while it is high always
+  // crosses; until then requests are answered with SLVERR at once.
   ita_reset_sync u_core_rst_to_ctrl (
       .i_clk  (i_ctrl_clk),
       .i_rst_n(i_core_rst_n),
-      .o_rst_n(core_up_ctrl)
+      .o_rst_n(core_rst_in_ctrl_n)
+  );
+
+  ita_sync_2ff #(
+      .W      (1),
+      .RST_VAL(1'b0)
+  ) u_core_up_sync (
+      .i_clk  (i_ctrl_clk),
+      .i_rst_n(i_ctrl_rst_n),
+      .i_d    (core_rst_in_ctrl_n),
+      .o_q    (core_up_ctrl)
   );
 
   ita_ctl_axi u_axi (
@@ -178,7 +199,8 @@ module ita_ctl
   // ---------------------------------------------------------------------------------------
   // core_clk: register file, table access, interrupts, timestamp
   // ---------------------------------------------------------------------------------------
-  logic                         ctrl_up_core;  // control domain out of reset, in core_clk
+  logic                         ctrl_rst_in_core_n;  // control reset, asynchronous assertion
+  logic                         ctrl_up_core;  // control domain out of reset: a core register
   logic      [            63:0] ts64;
   logic                         ta_start;
   table_id_e                    ta_table;
@@ -205,13 +227,32 @@ module ita_ctl
   logic                         init_done_r;
   logic                         init_rise;
 
-  // The control reset, released synchronously to core_clk, resets the register file's
-  // request state: the front end and both synchronizers lose every request and answer in
-  // flight with it, so this side must not answer a request from before it.
+  // The control reset resets the register file's request state: the front end and both
+  // synchronizers lose every request and answer in flight with it, so this side must not
+  // answer a request from before it. Out of ita_reset_sync it asserts without a clock; the
+  // request state selects registers that only the core reset clears (the sequencer's
+  // execute state writes the control registers and starts table accesses, the orphan flag),
+  // so its level acts only after two flops of core_clk, in one edge for all of them.
+  // Latency: the synchronizers' core sides reset at the first or second edge after the
+  // assertion, ctrl_up_core falls at the second or third. A request delivered before that
+  // is executed and its answer is lost with the answer synchronizer (a request taken by the
+  // front end before its reset); the request state is idle from the fall on. ctrl_up_core
+  // rises at most five core cycles after the control reset's release, while a request needs
+  // at least three control cycles and the crossing to arrive (a_req_ctrl_up).
   ita_reset_sync u_ctrl_rst_to_core (
       .i_clk  (i_core_clk),
       .i_rst_n(i_ctrl_rst_n),
-      .o_rst_n(ctrl_up_core)
+      .o_rst_n(ctrl_rst_in_core_n)
+  );
+
+  ita_sync_2ff #(
+      .W      (1),
+      .RST_VAL(1'b0)
+  ) u_ctrl_up_sync (
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .i_d    (ctrl_rst_in_core_n),
+      .o_q    (ctrl_up_core)
   );
 
   ita_ctl_ts u_ts (

@@ -19,7 +19,7 @@ module ita_ctl_axi
 (
     input  logic            i_clk,
     input  logic            i_rst_n,
-    // Core domain out of reset (synchronized into this domain)
+    // Core domain out of reset: a register of this clock (reset and two-flop synchronizers)
     input  logic            i_core_up,
     // AXI4-Lite write address channel
     input  logic            i_awvalid,
@@ -121,6 +121,10 @@ module ita_ctl_axi
     end
   end
 
+  // i_core_up is a register, so busy_r, req_vld_r and the B and R registers take a change of
+  // it at the same edge: a request in flight at a core reset clears busy_r and sets its
+  // response in one edge. Its answer is lost in the answer synchronizer (which resets one or
+  // two cycles before i_core_up falls; ita_ctl), so none can follow the abort.
   assign start_fast = (start_wr || start_rd) && !i_core_up;
   assign rsp_take   = busy_r && !req_vld_r && i_rsp_vld;
   assign abort      = busy_r && !i_core_up;
@@ -295,6 +299,10 @@ module ita_ctl_axi
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_vld && i_core_up |-> rsp_take)
   else $error("ita_ctl_axi: answer without a request in flight");
+  // No answer arrives while the core domain is seen in reset (it would find nothing in flight).
+  a_rsp_core_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_vld |-> i_core_up)
+  else $error("ita_ctl_axi: answer while the core reset is seen");
   // An answer finds its response channel free.
   a_b_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_take && busy_wr_r |-> !b_vld_r)

@@ -26,7 +26,8 @@ module ita_ctl_regs
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    // Control domain out of reset, in core_clk: resets the request state only
+    // Control domain out of reset, a core_clk register (synchronized level): resets the
+    // request state only
     input  logic                         i_ctrl_up,
     // Register request (pulse) and answer (held until taken)
     input  logic                         i_req_vld,
@@ -416,6 +417,10 @@ module ita_ctl_regs
     $error("ita_ctl_regs: register sub-index too narrow for the configuration");
   end
 
+  // A request crosses only while the control domain is seen up (see ita_ctl, u_ctrl_up_sync).
+  a_req_ctrl_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_vld |-> i_ctrl_up)
+  else $error("ita_ctl_regs: request while the control reset is seen");
   a_req_idle :
   assert property (@(posedge i_clk) disable iff (!req_rst_n) i_req_vld |-> (state_r == ST_IDLE))
   else $error("ita_ctl_regs: request while one is in progress");

@@ -185,8 +185,7 @@ module ita_ped_eport
   ped_beat_t         tf_rbeat;
   logic              tf_rready;
   logic      [TAW:0] tf_rlevel;
-  logic              tf_hold;  // no transmit FIFO write for two cycles after a port reset
-  logic              port_up;  // the port clock's domain is out of reset, seen in core_clk
+  logic              port_up;  // the port clock's domain is out of reset: a core_clk register
 
   ita_ped_gearbox #(
       .CFG   (CFG),
@@ -205,7 +204,7 @@ module ita_ped_eport
       .o_wvalid (tf_wvalid),
       .o_wbeat  (tf_wbeat),
       .o_commit (tf_commit),
-      .i_wfull  (tf_wfull || tf_hold)
+      .i_wfull  (tf_wfull)
   );
 
   ita_async_fifo #(
@@ -215,7 +214,7 @@ module ita_ped_eport
   ) u_tx_fifo (
       .i_wclk   (i_clk),
       .i_wrst_n (i_rst_n && port_up),
-      .i_wvalid (tf_wvalid && !tf_hold),
+      .i_wvalid (tf_wvalid),
       .i_wdata  (tf_wbeat),
       .o_wfull  (tf_wfull),
       .o_wfree  (tf_wfree),
@@ -295,34 +294,39 @@ module ita_ped_eport
   // -----------------------------------------------------------------------------------------
   // Transmit records and events
   // -----------------------------------------------------------------------------------------
-  // The port's reset as core_clk sees it. The transmit FIFO's write side takes its reset from
-  // here too (the FIFO's own synchronizer of the same reset may release one cycle later, so
-  // no beat is written in the two cycles after the release: tf_hold): a first beat written
-  // while port_up is high reaches the transmit FIFO, one written while it is low is lost.
-  logic       port_up_q;
-  logic [1:0] hold_r;
+  // The port's reset as core_clk sees it. It asserts out of ita_reset_sync without a clock,
+  // so its fall would reach out_r and owed_r below, which only the core reset clears, at
+  // different points of the period (the frames outstanding could become owed twice or not at
+  // all). Its level selects them, the records and the events only after two flops of
+  // core_clk (port_up), so all of them take it at the same edge.
+  // The transmit FIFO's write side is reset by port_up and by the FIFO's own synchronizer of
+  // the port's reset, which asserts at once, two or three edges before port_up falls, and
+  // releases at least one edge before port_up rises. So the write side leaves reset when
+  // port_up rises: a first beat written while port_up is high reaches the FIFO and is
+  // outstanding, one written while it is low is lost and owed. A first beat written in the
+  // cycles between the assertion and the fall of port_up is lost with the FIFO's reset,
+  // counted as outstanding, and becomes owed with the others when port_up falls. The record
+  // crossing's read side resets at the first or second edge: a record taken before that is
+  // one of a frame that left, counted once as sent; a record not taken is lost with the
+  // crossing and its frame owed. Records come only from frames written after port_up rose
+  // (a_rec_port_up).
+  logic port_rst_in_core_n;
 
   ita_reset_sync u_port_rst (
       .i_clk  (i_clk),
       .i_rst_n(i_tx_rst_n),
-      .o_rst_n(port_up)
+      .o_rst_n(port_rst_in_core_n)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_up_q <= 1'b0;
-      hold_r    <= '0;
-    end else begin
-      port_up_q <= port_up;
-      if (port_up && !port_up_q) begin
-        hold_r <= 2'd2;
-      end else if (hold_r != '0) begin
-        hold_r <= hold_r - 2'd1;
-      end
-    end
-  end
-
-  assign tf_hold = (port_up && !port_up_q) || (hold_r != '0);
+  ita_sync_2ff #(
+      .W      (1),
+      .RST_VAL(1'b0)
+  ) u_port_up_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (port_rst_in_core_n),
+      .o_q    (port_up)
+  );
 
   // Record crossing from the port clock: one record per frame that left.
   logic                      rec_rvld;
@@ -366,7 +370,7 @@ module ita_ped_eport
   logic          take_rec;
   logic          rec_stale;
 
-  assign sop_w     = tf_wvalid && !tf_hold && !tf_wfull && tf_wbeat.sop;
+  assign sop_w     = tf_wvalid && !tf_wfull && tf_wbeat.sop;
   assign rec_stale = port_up && rec_rvld && (out_r == '0);
   assign take_rst  = i_ev_take && (owed_r != '0);
   assign take_rec  = i_ev_take && (owed_r == '0);
@@ -399,6 +403,13 @@ module ita_ped_eport
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (32'(owed_r) + 32'(out_r) + 1) < (1 << OW))
   else $error("ita_ped_eport: frames owed a transmit event beyond the counter");
+
+  // No record is visible while port_up is low: the crossing's read side is in reset from the
+  // second edge of the port's reset on, and a record comes only from a frame written after
+  // port_up rose.
+  a_rec_port_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_rvld |-> port_up)
+  else $error("ita_ped_eport: transmit record while the port's reset is seen");
 
   // The core side takes a record within a few cycles of its arrival (the merge serves each
   // port within all_ports cycles), far sooner than frames of six or more beats end.
