@@ -10,8 +10,8 @@
 // error and truncated, and the rest of it is discarded. At the end of an accepted frame the
 // last row, the commit and the status entry (length, error, truncation) are written in the
 // same cycle. Header beats (i_hdr) take part in the frame's start and end but are not
-// written or counted. Only the last beat's i_keep and i_err are used; every other beat
-// counts eight bytes.
+// written or counted: a frame whose last beat is a header beat is a runt of 0 bytes. Only the
+// last beat's i_keep and i_err are used; every other beat counts eight bytes.
 // Latency: a row is written in the cycle its last beat arrives.
 // Handshakes: none on the input (every i_vld beat is taken); FIFO writes are issued only
 // when the FIFO is not full. A drop event that finds its FIFO full is not written and
@@ -91,6 +91,7 @@ module ita_ing_wr
   len_t                          cur_m1;
   drop_reason_e                  cur_drop;
   logic                          cur_done;
+  logic                          live;  // beat of a frame being written (not discarded)
   logic                          pay;  // payload beat of a frame being written
   logic                          dropping;  // beat of a frame being discarded with a reason
   logic         [           3:0] nbytes;
@@ -110,7 +111,8 @@ module ita_ing_wr
   assign cur_m1   = sof ? i_max_m1 : m1_f_r;
   assign cur_drop = sof ? i_start_drop : drop_r;
   assign cur_done = sof ? 1'b0 : done_r;
-  assign pay      = i_vld & ~i_hdr & (cur_drop == DROP_NONE) & ~cur_done;
+  assign live     = i_vld & (cur_drop == DROP_NONE) & ~cur_done;
+  assign pay      = live & ~i_hdr;
   assign dropping = i_vld & (cur_drop != DROP_NONE);
 
   // Bytes of the beat: tkeep is contiguous from bit 0 and used on the last beat only; a
@@ -164,7 +166,8 @@ module ita_ing_wr
   assign trunc_now  = pay & over_max;
   // The truncated frame's last row: lanes before this beat, or part of this beat.
   assign trunc_row  = (lane_r != '0) | (len_r != cur_max);
-  assign end_now    = pay & ~over_max & i_last;
+  // A last beat that is a header beat ends its frame too: no payload byte, so a runt.
+  assign end_now    = live & ~over_max & i_last;
   assign mid_row    = pay & ~over_max & ~i_last & row_end;
   assign want_row   = (trunc_now & trunc_row) | (end_now & ~runt & row_has_data) | mid_row;
   assign want_st    = trunc_now | (end_now & ~runt);
@@ -306,6 +309,12 @@ module ita_ing_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_st_we |-> (o_st.lastpos < cur_max) && (o_st.lastpos >= len_t'(MIN_FRAME - 1)))
   else $error("ita_ing_wr: committed length out of range");
+
+  // A frame not discarded that ends on a header beat (no payload) is counted as a runt.
+  a_hdr_end_runt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live && i_hdr && i_last |-> ev_now && (ev_reason == DROP_RUNT) && (o_ev.bytes == '0))
+  else $error("ita_ing_wr: a frame ending on a header beat not counted as a runt");
 
   a_lane_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_frame_r |-> lane_r == '0)

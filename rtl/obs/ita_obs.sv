@@ -16,8 +16,8 @@
 // request replaces one in progress (its bank results are ignored). TBL_OBS_WM and
 // TBL_OBS_CTRL are answered in cycle 2. Latency: counter answer in cycle 8, under any event
 // load by 24 + V + O (V deferred events of its banks at the claim, O of them older than a
-// snapshot request; chapter "Observability unit"). Init: every entry written zero after
-// reset, one per cycle in all banks together, then o_init_done; accesses wait for it.
+// snapshot request; chapter "Observability unit"). Init: each bank initializes its entries
+// after reset while counting every event; o_init_done once all have; accesses wait for it.
 module ita_obs
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -53,42 +53,41 @@ module ita_obs
     // Table-access bus
     input  ta_req_t                        i_ta_req,
     output ta_rsp_t                        o_ta_rsp,
-    // Init sweep finished
+    // Init finished: every counter entry initialized
     output logic                           o_init_done
 );
 
   localparam int unsigned NPORTS_ALL = all_ports(CFG);
-  localparam int unsigned SWEEP_D = sweep_depth(CFG);
+  localparam int unsigned DEEPEST_D = deepest_bank_depth(CFG);
   localparam int unsigned HW = CNT_HALF_W;
   localparam int unsigned WAIT_W = $clog2(CLAIM_WAIT + 1);
-  localparam int unsigned IDX_W = idx_w(SWEEP_D);  // entry index of the deepest bank
+  localparam int unsigned IDX_W = idx_w(DEEPEST_D);  // entry index of the deepest bank
   localparam int unsigned WM_EW = idx_w(NQ + 1);
 
   if (!cfg_check(CFG)) begin : g_cfg_error
     $error("ita_obs: configuration CFG fails cfg_check");
   end
-  if (SWEEP_D > (1 << OBS_IDX_W) || NPORTS_ALL > (1 << PCNT_PORT_W) || NQ > (1 << QCNT_QID_W) ||
+  if (DEEPEST_D > (1 << OBS_IDX_W) || NPORTS_ALL > (1 << PCNT_PORT_W) || NQ > (1 << QCNT_QID_W) ||
       OBS_SNAP_BIT >= TA_INDEX_W || HIST_IDX_W >= OBS_SNAP_BIT) begin : g_param_error
     $error("ita_obs: counter index layouts too narrow for the configuration");
   end
 
   // -----------------------------------------------------------------------------------------
-  // Init sweep
+  // Init: every bank initializes its entries after reset (ita_obs_cnt_bank) and counts the
+  // events meanwhile; accesses and snapshot requests wait until all banks are done.
   // -----------------------------------------------------------------------------------------
-  logic                 sweep_r;
-  logic [OBS_IDX_W-1:0] sweep_addr_r;
+  logic [NUM_BANKS-1:0] bank_init_done;
+  logic                 init_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r      <= 1'b1;
-      sweep_addr_r <= '0;
-    end else if (sweep_r) begin
-      sweep_addr_r <= sweep_addr_r + OBS_IDX_W'(1);
-      if (32'(sweep_addr_r) == SWEEP_D - 1) sweep_r <= 1'b0;
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= &bank_init_done;
     end
   end
 
-  assign o_init_done = !sweep_r;
+  assign o_init_done = init_done_r;
 
   // -----------------------------------------------------------------------------------------
   // Request decode
@@ -226,7 +225,7 @@ module ita_obs
       snap_ts_r  <= '0;
       for (int unsigned e = 0; e < HIST_EDGES; e++) edge_r[e] <= hist_edge_reset(e);
     end else begin
-      snap_go_r <= !sweep_r && (i_snap_req || cap_snap_req ||
+      snap_go_r <= init_done_r && (i_snap_req || cap_snap_req ||
           (ctrl_wr && (ctrl_idx == CTRL_IDX_W'(CTRL_SNAP))));
       if (snap_go_r) begin
         snap_cnt_r <= snap_cnt_r + SNAP_COUNT_W'(1);
@@ -284,7 +283,8 @@ module ita_obs
   always_comb begin : p_ctrl_rdata
     ctrl_rdata = '0;
     if (fix_idx_r == CTRL_IDX_W'(CTRL_SNAP)) begin
-      ctrl_rdata[SNAP_BUSY_BIT] = (bank_busy != '0) || snap_go_r;
+      // During init the banks' pending flags mean entries not yet initialized, no copy.
+      ctrl_rdata[SNAP_BUSY_BIT] = (init_done_r && (bank_busy != '0)) || snap_go_r;
       ctrl_rdata[SNAP_COUNT_LSB+:SNAP_COUNT_W] = snap_cnt_r;
       ctrl_rdata[SNAP_TS_LSB+:TS_W] = snap_ts_r;
     end else begin
@@ -323,7 +323,7 @@ module ita_obs
   obs_cnt_t bank_val[NUM_BANKS];
 
   assign claim   = (32'(wait_r) >= CLAIM_WAIT);
-  assign bank_go = ((pend_r & ~bank_ready) == '0) ? pend_r : '0;
+  assign bank_go = (init_done_r && ((pend_r & ~bank_ready) == '0)) ? pend_r : '0;
   assign all_got = act_r && got_r;
 
   always_ff @(posedge i_clk) begin
@@ -353,7 +353,7 @@ module ita_obs
       end else begin
         pend_r <= pend_r & ~bank_go;
         if (act_r && iss_r[ISS_DONE]) got_r <= 1'b1;
-        if (!claim && !sweep_r && (pend_r != '0)) wait_r <= wait_r + WAIT_W'(1);
+        if (!claim && init_done_r && (pend_r != '0)) wait_r <= wait_r + WAIT_W'(1);
       end
     end
   end
@@ -423,24 +423,23 @@ module ita_obs
         .EVT_BYTE_W(bank_byte_w(b)),
         .HAS_BYTES (bank_has_bytes(b))
     ) u_bank (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_sweep     (sweep_r),
-        .i_sweep_addr(sweep_addr_r),
-        .i_evt       (bank_evt[b]),
-        .i_snap_req  (snap_go_r),
-        .o_copy_busy (bank_busy[b]),
-        .i_acc_pend  (pend_r[b]),
-        .i_acc_claim (claim),
-        .i_acc_idx   (AW'(idx_r)),
-        .i_acc_clr   (clr_r),
-        .i_acc_snap  (snap_r),
-        .o_acc_ready (bank_ready[b]),
-        .i_acc_go    (bank_go[b]),
-        .o_acc_s3    (bank_s3[b]),
-        .o_acc_ram   (bank_ram[b]),
-        .o_acc_val   (bank_val[b]),
-        .o_acc_done  (bank_done[b])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .o_init_done(bank_init_done[b]),
+        .i_evt      (bank_evt[b]),
+        .i_snap_req (snap_go_r),
+        .o_copy_busy(bank_busy[b]),
+        .i_acc_pend (pend_r[b]),
+        .i_acc_claim(claim),
+        .i_acc_idx  (AW'(idx_r)),
+        .i_acc_clr  (clr_r),
+        .i_acc_snap (snap_r),
+        .o_acc_ready(bank_ready[b]),
+        .i_acc_go   (bank_go[b]),
+        .o_acc_s3   (bank_s3[b]),
+        .o_acc_ram  (bank_ram[b]),
+        .o_acc_val  (bank_val[b]),
+        .o_acc_done (bank_done[b])
     );
   end
 

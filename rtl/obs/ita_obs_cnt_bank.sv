@@ -1,5 +1,4 @@
 // ita_obs_cnt_bank: one bank of 64-bit packet and byte counters with its update pipeline.
-//
 // Function: DEPTH entries of obs_cnt_t in a one-read one-write RAM. Each event (one per
 // cycle at most, of EVT_PKT_W-bit packets and EVT_BYTE_W-bit bytes) adds to entry i_evt.idx;
 // an access reads an entry and, with clear, writes it back as zero in the same pass. Pipeline:
@@ -14,10 +13,11 @@
 // an old deferred event) into the snapshot RAM in S3; a background copy fills idle cycles.
 // A snapshot access returns that value, or for an entry no longer pending the snapshot RAM
 // word read in S3. Result: o_acc_val in S3 (o_acc_s3), or with o_acc_ram the snapshot word on
-// o_acc_val one cycle later (o_acc_done); the unit registers it. Init: while i_sweep is high
-// the bank writes zero at i_sweep_addr (both RAMs). Latency: issue to S3 3 cycles.
-// Handshakes: i_acc_go only while o_acc_ready (asserted); o_acc_s3 and o_acc_done are
-// one-cycle pulses; events are never refused (an event whose slot is claimed is deferred).
+// o_acc_val one cycle later (o_acc_done); the unit registers it. Init: reset makes every entry
+// pending; until none is (o_init_done), the first operation on an entry adds to zero, not to
+// the RAM word, and writes both RAMs; the walk's copies claim slots like an access: every
+// event is counted, and init ends within 2 x DEPTH cycles. Latency: issue to S3 3 cycles.
+// Handshakes: i_acc_go only while o_acc_ready (asserted); o_acc_s3, o_acc_done: pulses.
 module ita_obs_cnt_bank
   import ita_cfg_pkg::*;
   import ita_pkg::*;
@@ -30,30 +30,29 @@ module ita_obs_cnt_bank
     parameter  bit          HAS_BYTES  = 1'b1,         // 0: the RAM keeps only the packet count
     localparam int unsigned AW         = idx_w(DEPTH)
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    // Init sweep: write zero at i_sweep_addr (entries at or above DEPTH are skipped)
-    input  logic                     i_sweep,
-    input  logic     [OBS_IDX_W-1:0] i_sweep_addr,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    // Every entry initialized since reset
+    output logic              o_init_done,
     // Counter events (index below DEPTH; asserted)
-    input  obs_evt_t                 i_evt,
+    input  obs_evt_t          i_evt,
     // Snapshot request (one cycle, the snapshot cycle) and copy state
-    input  logic                     i_snap_req,
-    output logic                     o_copy_busy,
+    input  logic              i_snap_req,
+    output logic              o_copy_busy,
     // Access: pending level, claim level, entry, clear, snapshot read
-    input  logic                     i_acc_pend,
-    input  logic                     i_acc_claim,
-    input  logic     [       AW-1:0] i_acc_idx,
-    input  logic                     i_acc_clr,
-    input  logic                     i_acc_snap,
-    output logic                     o_acc_ready,   // the access can issue this cycle
-    input  logic                     i_acc_go,      // issue it (only while ready)
+    input  logic              i_acc_pend,
+    input  logic              i_acc_claim,
+    input  logic     [AW-1:0] i_acc_idx,
+    input  logic              i_acc_clr,
+    input  logic              i_acc_snap,
+    output logic              o_acc_ready,  // the access can issue this cycle
+    input  logic              i_acc_go,     // issue it (only while ready)
     // Access result: in S3 its value before any clear (o_acc_val), unless o_acc_ram: then
     // the snapshot RAM word on o_acc_val in the next cycle (the o_acc_done cycle)
-    output logic                     o_acc_s3,
-    output logic                     o_acc_ram,
-    output obs_cnt_t                 o_acc_val,
-    output logic                     o_acc_done
+    output logic              o_acc_s3,
+    output logic              o_acc_ram,
+    output obs_cnt_t          o_acc_val,
+    output logic              o_acc_done
 );
 
   localparam int unsigned HW = CNT_HALF_W;
@@ -87,9 +86,11 @@ module ita_obs_cnt_bank
   // One pipeline operation in S0 and S1: an event (add), an access (read, or read and
   // clear, or snapshot read), a drain (a deferred event alone) or a copy (nothing added).
   // def: take the entry's deferred event along; sdef: that event is older than the last
-  // snapshot; snap: the entry is pending, write its snapshot value.
+  // snapshot; snap: the entry is pending, write its snapshot value; zb: the entry is not yet
+  // initialized, add to zero.
   typedef struct packed {
     logic                  vld;
+    logic                  zb;
     logic                  acc;    // access, not an event
     logic                  clr;    // access: write back zero
     logic                  sr;     // access: snapshot read
@@ -138,7 +139,9 @@ module ita_obs_cnt_bank
   logic             defer;  // the event of this cycle is deferred (its slot was claimed)
   logic             redefer;  // ... or it replaces its entry's old deferred event
   logic             drn_go;  // a drain issues this cycle
-  logic             cp_go;  // a background copy issues this cycle
+  logic             iw_go;  // a copy of the init walk issues this cycle (it claims the slot)
+  logic             cp_go;  // a copy (init walk or background) issues this cycle
+  logic             init_r;  // some entry is not yet initialized since reset
   logic             cp_vld;
   logic [   AW-1:0] cp_idx;
   logic [DEPTH-1:0] def_r;  // entry has a deferred event
@@ -152,16 +155,20 @@ module ita_obs_cnt_bank
   logic             drn_pend;
   logic             s0_pend;
 
-  assign evt_ok  = i_evt.vld && !i_sweep && (32'(i_evt.idx) < DEPTH);
+  assign evt_ok  = i_evt.vld && (32'(i_evt.idx) < DEPTH);
   assign evt_def = evt_ok && def_r[AW'(i_evt.idx)];
   assign redefer = evt_ok && sdef_r[AW'(i_evt.idx)];
 
+  // Until its first operation an entry's RAM words are unknown: during init an operation on a
+  // pending entry adds to zero and writes both words (it writes the snapshot word, as every
+  // operation on a pending entry does).
   always_comb begin : p_ops
     evt_op       = '0;
     evt_op.vld   = evt_ok;
     evt_op.def   = evt_def;
     evt_op.sdef  = sdef_r[AW'(i_evt.idx)];
     evt_op.snap  = evt_pend;
+    evt_op.zb    = init_r && evt_pend;
     evt_op.idx   = AW'(i_evt.idx);
     evt_op.bytes = redefer ? '0 : EVT_BYTE_W'(i_evt.bytes);
     evt_op.pkts  = redefer ? '0 : EVT_PKT_W'(i_evt.pkts);
@@ -173,33 +180,42 @@ module ita_obs_cnt_bank
     acc_op.def   = def_r[i_acc_idx];
     acc_op.sdef  = sdef_r[i_acc_idx];
     acc_op.snap  = acc_pend;
+    acc_op.zb    = init_r && acc_pend;
     acc_op.idx   = i_acc_idx;
     drn_op       = '0;
     drn_op.vld   = 1'b1;
     drn_op.def   = 1'b1;
     drn_op.sdef  = sdef_r[drn_idx_r];
     drn_op.snap  = drn_pend;
+    drn_op.zb    = init_r && drn_pend;
     drn_op.idx   = drn_idx_r;
     cp_op        = '0;
     cp_op.vld    = 1'b1;
     cp_op.def    = def_r[cp_idx];
     cp_op.sdef   = sdef_r[cp_idx];
     cp_op.snap   = 1'b1;
+    cp_op.zb     = init_r;
     cp_op.idx    = cp_idx;
   end
 
   // An access takes a cycle without an event, or claims one whose event can be deferred; a
   // cycle whose event takes a deferred one along is never claimed, so that at most one
-  // deferred event per entry exists. A drain, then a copy, uses a cycle nothing else wants.
-  assign o_acc_ready = i_acc_pend && !i_sweep && !evt_def && (!evt_ok || i_acc_claim);
+  // deferred event per entry exists. During init no access issues and the init walk claims
+  // every cycle it can: it loses only cycles whose event takes a deferred event along, and
+  // only the walk defers then, so it ends within 2 x DEPTH cycles whatever the event rate.
+  // Otherwise a drain, then a copy, uses a cycle nothing else wants.
+  assign o_acc_ready = i_acc_pend && !init_r && !evt_def && (!evt_ok || i_acc_claim);
   assign acc_go      = i_acc_go;
-  assign defer       = acc_go && evt_ok;
-  assign drn_go      = !acc_go && !evt_ok && !i_sweep && drn_vld_r && def_r[drn_idx_r];
-  assign cp_go       = !acc_go && !evt_ok && !drn_go && cp_vld;
+  assign iw_go       = init_r && cp_vld && !evt_def;
+  assign defer       = (acc_go || iw_go) && evt_ok;
+  assign drn_go      = !acc_go && !iw_go && !evt_ok && drn_vld_r && def_r[drn_idx_r];
+  assign cp_go       = iw_go || (!init_r && !acc_go && !evt_ok && !drn_go && cp_vld);
 
   always_comb begin : p_slot
     if (acc_go) begin
       s0 = acc_op;
+    end else if (iw_go) begin
+      s0 = cp_op;
     end else if (evt_ok) begin
       s0 = evt_op;
     end else if (drn_go) begin
@@ -223,10 +239,6 @@ module ita_obs_cnt_bank
     end
     if (defer || redefer) def_nxt[AW'(i_evt.idx)] = 1'b1;
     if (i_snap_req) sdef_nxt = def_nxt;
-    if (i_sweep) begin
-      def_nxt  = '0;
-      sdef_nxt = '0;
-    end
   end
 
   // Drain candidate: the lowest flagged entry other than the current candidate, found in
@@ -273,6 +285,17 @@ module ita_obs_cnt_bank
     end
   end
 
+  // Init ends when no entry is pending any more (the unit requests no snapshot before).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r <= 1'b1;
+    end else if (!o_copy_busy) begin
+      init_r <= 1'b0;
+    end
+  end
+
+  assign o_init_done = !init_r;
+
   always_ff @(posedge i_clk) begin
     if (drn_vld_nxt) drn_idx_r <= drn_idx_nxt;
   end
@@ -283,7 +306,6 @@ module ita_obs_cnt_bank
   ) u_snap (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_sweep   (i_sweep),
       .i_snap_req(i_snap_req),
       .i_op_vld  (s0.vld),
       .i_op_idx  (s0.idx),
@@ -365,6 +387,7 @@ module ita_obs_cnt_bank
   // their stage's vld (the forwarding compares of S1 included).
   always_ff @(posedge i_clk) begin
     if (s0.vld) begin
+      s1_r.zb    <= s0.zb;
       s1_r.acc   <= s0.acc;
       s1_r.clr   <= s0.clr;
       s1_r.sr    <= s0.sr;
@@ -420,21 +443,12 @@ module ita_obs_cnt_bank
   assign snp_re = s3_r.vld && s3_r.sr && !s3_r.snap && i_rst_n;
 
   always_comb begin : p_ram_wr
-    if (i_sweep) begin
-      ram_we    = i_rst_n && (32'(i_sweep_addr) < DEPTH);
-      ram_waddr = AW'(i_sweep_addr);
-      ram_wdata = '0;
-      snp_we    = ram_we;
-      snp_waddr = ram_waddr;
-      snp_wdata = '0;
-    end else begin
-      ram_we    = i_rst_n && s3_r.vld;
-      ram_waddr = s3_r.idx;
-      ram_wdata = s3_wdata;
-      snp_we    = i_rst_n && s3_r.vld && s3_r.snap;
-      snp_waddr = s3_r.idx;
-      snp_wdata = s3_sval;
-    end
+    ram_we    = i_rst_n && s3_r.vld;
+    ram_waddr = s3_r.idx;
+    ram_wdata = s3_wdata;
+    snp_we    = i_rst_n && s3_r.vld && s3_r.snap;
+    snp_waddr = s3_r.idx;
+    snp_wdata = s3_sval;
   end
 
   ita_ram_1r1w #(
@@ -528,7 +542,8 @@ module ita_obs_cnt_bank
   assign fwd_last1 = last_vld_r && (last_idx_r == s1_r.idx);
   assign fwd_y1    = s2_r.vld && (s2_r.idx == s1_r.idx);
   assign fwd_z1    = s3_r.vld && (s3_r.idx == s1_r.idx);
-  assign base1     = fwd_last1 ? last_r : rdata;
+  // An entry not yet initialized has no predecessor in flight (asserted): its base is zero.
+  assign base1     = s1_r.zb ? '0 : (fwd_last1 ? last_r : rdata);
   assign inc_b1    = INC_B_W'(s1_r.bytes) + (s1_r.def ? INC_B_W'(def_bytes) : '0);
   assign inc_p1    = INC_P_W'(s1_r.pkts) + (s1_r.def ? INC_P_W'(def_pkts) : '0);
 
@@ -604,8 +619,6 @@ module ita_obs_cnt_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_vld_r <= 1'b0;
-    end else if (i_sweep) begin
-      last_vld_r <= 1'b0;
     end else if (s3_r.vld) begin
       last_vld_r <= 1'b1;
     end
@@ -679,10 +692,11 @@ module ita_obs_cnt_bank
   a_sdef_subset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sdef_r & ~def_r) == '0)
   else $error("ita_obs_cnt_bank: old-deferred flag without a deferred event");
-  // Only an access makes room for itself by deferring an event.
-  a_defer_by_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer |-> acc_go && (s0 == acc_op))
-  else $error("ita_obs_cnt_bank: event deferred without an access");
+  // Only an access or a copy of the init walk makes room for itself by deferring an event.
+  a_defer_by_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      defer |-> (acc_go && (s0 == acc_op)) || (iw_go && (s0 == cp_op)))
+  else $error("ita_obs_cnt_bank: event deferred without an access or the init walk");
   a_evt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt.vld |-> (32'(i_evt.idx) < DEPTH))
   else $error("ita_obs_cnt_bank: event index %0d out of range %0d", i_evt.idx, DEPTH);
@@ -692,15 +706,35 @@ module ita_obs_cnt_bank
       i_evt.vld |-> (32'(i_evt.pkts) < (1 << EVT_PKT_W)) &&
       (32'(i_evt.bytes) < (1 << EVT_BYTE_W)) && (i_evt.pkts != '0))
   else $error("ita_obs_cnt_bank: event counts outside the bank's widths");
-  // The sweep runs before any unit accepts traffic, so no event arrives during it.
-  a_no_evt_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !i_evt.vld)
-  else $error("ita_obs_cnt_bank: event during the init sweep");
-  a_no_op_in_sweep :
+  // Events during init are counted like any other (a_evt_kept): an entry's first operation
+  // adds to zero and has no operation on its entry ahead of it, and only operations on
+  // entries already written read the RAM or the forwarding.
+  a_init_first_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sweep |-> !(s1_r.vld || s2_r.vld || s3_r.vld || (def_r != '0)))
-  else $error("ita_obs_cnt_bank: pipeline busy during the init sweep");
-  a_acc_idx_range :
+      s0.vld && init_r && s0_pend |-> s0.zb && s0.snap)
+  else $error("ita_obs_cnt_bank: first operation on an entry does not initialize it");
+  a_init_no_pred :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_r.vld && s1_r.zb |-> !fwd_last1 && !fwd_y1 && !fwd_z1)
+  else $error("ita_obs_cnt_bank: an entry initialized behind an operation on it");
+  // During init no access issues, no snapshot is requested and no deferred event is old.
+  a_init_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_r |-> !i_acc_go && !i_snap_req && (sdef_r == '0))
+  else $error("ita_obs_cnt_bank: access, snapshot request or old deferred event during init");
+`ifndef SYNTHESIS
+  // Init ends within 2 x DEPTH + 2 cycles of the reset, whatever the events.
+  int unsigned chk_init_cyc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chk_init_cyc <= 0;
+    else if (init_r) chk_init_cyc <= chk_init_cyc + 1;
+  end
+
+  a_init_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_init_cyc <= 2 * DEPTH + 2)
+  else $error("ita_obs_cnt_bank: init walk longer than 2 x DEPTH cycles");
+`endif  a_acc_idx_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_go |-> (32'(i_acc_idx) < DEPTH))
   else $error("ita_obs_cnt_bank: access index out of range");
   a_go_ready :

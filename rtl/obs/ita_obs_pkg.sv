@@ -149,8 +149,8 @@ package ita_obs_pkg;
     return (depth < CNT_RAM_MIN_D) ? CNT_RAM_MIN_D : depth;
   endfunction
 
-  // Entries swept at init: the deepest bank.
-  function automatic int unsigned sweep_depth(cfg_t c);
+  // Entries of the deepest bank (the histogram bank).
+  function automatic int unsigned deepest_bank_depth(cfg_t c);
     return total_queues(c) * HIST_BINS;
   endfunction
 

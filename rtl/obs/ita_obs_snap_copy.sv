@@ -4,10 +4,11 @@
 // bank's first operation on a pending entry copies it (i_op_vld, i_op_idx: the flag is
 // cleared in that cycle; o_pend tells the bank whether the entry is still pending). A
 // background walk in order over the entries proposes a copy (o_cp_vld, o_cp_idx) of the next
-// pending one; the bank issues it only in a cycle that nothing else wants (i_cp_go). Entries
-// not pending are passed over without a slot. o_busy: some entry is still pending.
+// pending one; the bank issues it in a slot of its choice (i_cp_go). Entries not pending are
+// passed over without a slot. o_busy: some entry is still pending.
 // Latency: flags follow the operations in the next cycle; the walk moves one entry a cycle.
-// Init: while i_sweep is high every flag is cleared and the walk is stopped.
+// Init: reset sets every flag and starts the walk, so that the bank's first operation on
+// each entry (an event or the walk's copy) initializes it (the bank's init walk).
 // Handshakes: i_cp_go only while o_cp_vld (asserted).
 module ita_obs_snap_copy
   import ita_cfg_pkg::*;
@@ -18,7 +19,6 @@ module ita_obs_snap_copy
 ) (
     input  logic          i_clk,
     input  logic          i_rst_n,
-    input  logic          i_sweep,
     // Snapshot request (one cycle): every entry becomes pending
     input  logic          i_snap_req,
     // Operation issued by the bank this cycle, and the pending state of an entry
@@ -53,7 +53,7 @@ module ita_obs_snap_copy
 
   // The walk proposes its entry only while it is pending, and never in the request cycle
   // (its flags are the previous snapshot's).
-  assign o_cp_vld   = walk_r && pend_r[ptr_r] && !i_snap_req && !i_sweep;
+  assign o_cp_vld   = walk_r && pend_r[ptr_r] && !i_snap_req;
   assign o_cp_idx   = ptr_r;
   assign adv        = walk_r && !i_snap_req && (!pend_r[ptr_r] || i_cp_go);
 
@@ -61,20 +61,16 @@ module ita_obs_snap_copy
     pend_nxt = pend_r;
     if (i_op_vld) pend_nxt[i_op_idx] = 1'b0;
     if (i_snap_req) pend_nxt = '1;
-    if (i_sweep) pend_nxt = '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r <= '0;
-      walk_r <= 1'b0;
+      pend_r <= '1;
+      walk_r <= 1'b1;
       ptr_r  <= '0;
     end else begin
       pend_r <= pend_nxt;
-      if (i_sweep) begin
-        walk_r <= 1'b0;
-        ptr_r  <= '0;
-      end else if (i_snap_req) begin
+      if (i_snap_req) begin
         walk_r <= 1'b1;
         ptr_r  <= '0;
       end else if (adv) begin
