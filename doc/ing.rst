@@ -533,7 +533,8 @@ Yosys reads the RTL with ``--ignore-assertions``):
 
 * ``ita_ing_wr``: no row, status or event write into a full FIFO; commit and rewind never
   together; a commit always with its status entry; a committed length between 60 and the
-  frame's maximum; every frame starts at lane 0.
+  frame's maximum; a frame not discarded that ends on a header beat counted as a runt of 0
+  bytes; every frame starts at lane 0.
 * ``ita_ing_port``: the effective maximum within 60 .. ``CFG.MAX_FRAME_B``, and its minus-one
   copy in step.
 * ``ita_ing_inj``: no overflow drop and no lost event on the inject port; tvalid held until

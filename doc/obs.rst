@@ -61,12 +61,24 @@ store only the 64-bit count (their RAMs are 64 bits wide) and read bytes as zero
 Init
 ----
 
-After reset every entry of every bank and of every snapshot RAM is written zero, one entry
-per cycle in all banks together over the deepest bank (the histogram bank: total queues x 8
-entries, 576 cycles on Edge-switch, 160 on Lab-min), then ``o_init_done`` rises. A table
-access that arrives during the sweep waits for its end. No event arrives during the sweep,
-because ING accepts frames only after every unit's init is done (asserted). The histogram
-edges, the watermarks and the snapshot count and timestamp are registers with a reset.
+Events are counted from the first cycle after reset, also while the banks initialize their
+RAMs (the ingress aggregator counts a MAC frame that arrives before the block's init done as
+``DROP_RX_DISABLED``, and a MAC frame can arrive in any cycle). Reset makes every entry of
+every bank pending (the copy-pending flags of "Snapshot") and starts each bank's walk over its
+entries. While a bank has a pending entry (its init), the first operation on an entry (the
+walk's copy, an event or a drain) adds to zero instead of the RAM word and writes both the
+counter and the snapshot RAM; later operations find their entry written. The walk claims its
+slot as an access does ("Hazards"): the event of that cycle is deferred into its entry's
+deferred store, unless that entry already holds a deferred event, when the event takes the
+slot and the deferred event along. Each deferral costs the walk at most one cycle, so a bank's
+init ends within 2 x DEPTH cycles whatever the event rate, and in DEPTH + 1 cycles without
+events. ``o_init_done`` (registered) rises in the second cycle after every bank's init has
+ended: DEPTH + 2 cycles of the histogram bank (total queues x 8 entries: 578 cycles on
+Edge-switch, 162 on Lab-min), since no dequeue, and so no histogram event, comes before the
+block's init done. A table access that arrives before ``o_init_done`` waits for it; a snapshot
+request before it is ignored. The histogram edges, the watermarks and the snapshot count and
+timestamp are registers with a reset; the watermarks follow the occupancy from the block's
+init done on, before which no frame enters the buffer.
 
 Tables
 ------
@@ -149,8 +161,8 @@ Event path and its bound
 ------------------------
 
 Every class except ``drop_ing`` carries at most one event per cycle from one unit
-(``cnt_evt_t``): the bank counts one event per cycle, so these classes never lose an event.
-The units' rates: ``rx``, ``enq``, ``deq``, ``qdrop``, ``mc_copy``, ``mc_qdrop``, ``mc_drop``
+(``cnt_evt_t``): the bank counts one event per cycle, from the first cycle after reset
+("Init"), so these classes never lose an event. The units' rates: ``rx``, ``enq``, ``deq``, ``qdrop``, ``mc_copy``, ``mc_qdrop``, ``mc_drop``
 and ``em`` at most one per core cycle by construction of their sources (one frame start, one
 enqueue, one dequeue, one admission decision, one copy or one maintenance step per cycle);
 ``tx`` one per cycle (the dispatcher's merge); ``drop_core`` one per cycle (below).
@@ -215,7 +227,7 @@ table-access request pulse, or after the ``i_snap_req`` pulse); every event and 
 by a bank up to and including that cycle is in the snapshot, every later one is not. An event
 is issued by its bank in the cycle in which it is on ``i_evt`` (or deferred then, and counted
 as of that cycle). Watermarks are not counters and are not in the snapshot. A request during
-the init sweep is ignored.
+init ("Init") is ignored.
 
 Per entry, each bank keeps a copy-pending flag (flops) and a snapshot RAM of its width:
 
@@ -545,10 +557,10 @@ Modules
 Module            Function
 ================= =========================================================================
 ita_obs           request decode, access control, the banks' result registers and their
-                  sum, answer, init sweep, snapshot request, banks, histogram front end,
+                  sum, answer, init done, snapshot request, banks, histogram front end,
                   watermarks, control table
 ita_obs_cnt_bank  one bank: RAM, slot selection, deferred events, update pipeline with
-                  forwarding, snapshot flags, snapshot RAM and background copy
+                  forwarding, snapshot flags, snapshot RAM, background copy and init
 ita_obs_hist      latency and bin of each dequeue (H1 to H3)
 ita_obs_wm        per-queue and buffer-wide watermark registers and their table
 ita_obs_pkg       ``obs_cnt_t``, ``obs_evt_t``, index layouts, banks, CLAIM_WAIT, edges;
@@ -592,7 +604,7 @@ o_irq_trace   out   IRQ_OBS_TRACE event pulse
 i_init_done   in    every unit's init sweep done (the top's AND); watermarks start with it
 i_ta_req      in    ``ta_req_t`` from CTL
 o_ta_rsp      out   ``ta_rsp_t``, zero outside its one-cycle pulse
-o_init_done   out   init sweep finished (level)
+o_init_done   out   every bank's init ended (level, "Init")
 ============= ===== ====================================================================
 
 ``cnt_bulk_evt_t`` (``ita_pkg``): ``vld``, ``idx`` (drop reason), ``pkts`` (7 bits, 1 or
@@ -608,8 +620,9 @@ Stage Work
 ===== ===================================================================================
 S0    slot selection (access, event, drain of a deferred event, or background copy) and
       RAM read issue; copy-pending and old-deferred flags looked up
-S1    RAM data; forwarding of the entry written in the previous cycle; increments: the
-      event's packets and bytes plus the entry's deferred event if the operation takes it
+S1    RAM data (zero for an entry's first operation after reset, "Init"); forwarding of
+      the entry written in the previous cycle; increments: the event's packets and bytes
+      plus the entry's deferred event if the operation takes it
 S2    low 32-bit halves of the new value, carries registered; the low halves of the base
       registered beside them (the snapshot value)
 S3    high 32-bit halves + carry; write back (zero for a clear); snapshot RAM write of an
@@ -690,13 +703,13 @@ the maintenance bank): the RAM map keeps an array of fewer than 16 words in flop
 array of 16 words of 128 bits too, where each bit takes a flip-flop, a share of the write
 decoder and of the read multiplexer, while at 32 words the same array is three
 register-file tiles of 32 x 46 (two for 64 bits). The words past the bank's entries are never
-addressed; the sweep writes only the entries. The capture metadata RAM follows the same rule
+addressed; the init walk visits only the entries. The capture metadata RAM follows the same rule
 (below). This costs placement area (each tile with its halo is larger than the few words of
 flops it replaces) for fewer cells (figures under "Size").
 
-The RAM contents are never trusted: the init sweep
-clears the counters and the snapshot RAMs, the reset clears the flags (a deferred count is
-read only under its flag).
+The RAM contents are never trusted: an entry's first operation after reset writes its
+counter and snapshot words without using what the RAM returns ("Init"), and the reset
+clears the flags (a deferred count is read only under its flag).
 
 Hazards and how they are resolved
 ---------------------------------
@@ -717,6 +730,7 @@ Hazards and how they are resolved
   operation on that entry takes it along, a drain counts it alone in a cycle with nothing
   else. A cycle whose event finds its entry flagged is never claimed, so an entry never holds
   two deferred events and an access waits at most V + O cycles after it claims (above).
+  During init the walk's copy claims every cycle in the same way ("Init").
 * An event on an entry whose deferred event is older than the snapshot: the deferred event
   is drained in that cycle and the event is written into the store in its place. The store
   is read (the old event, for the drain) and written (the new one) at the same address in
@@ -733,6 +747,10 @@ Hazards and how they are resolved
 * A new request while one is in progress replaces it; the unit follows only the issue of the
   access in progress (a new request, an error answer or a fixed-latency answer clears it), so
   results of the old one are not collected.
+* Init against events: an event on an entry not yet written adds to zero and writes the
+  entry, and the walk passes that entry over (it is no longer pending); an event deferred
+  by the walk's claim is counted by the next operation on its entry or by a drain after
+  init, like a deferred event of an access.
 * Power-up: the RAM enables are gated by the reset.
 
 Assertions
@@ -740,11 +758,14 @@ Assertions
 
 * ``ita_obs_cnt_bank``: every counted event is issued in its cycle or deferred; a deferral
   never overwrites a deferred event; every operation on a flagged entry takes its deferred
-  event; only an access defers an event; an event replaces only the old deferred event of an
-  entry pending copy, with the drain of that event in its cycle; an operation that counts an
-  old deferred event adds nothing else; every operation on a copy-pending entry copies it;
-  event, access, drain and copy indices are in range; nothing happens during the init
-  sweep; an access issues only when the bank is ready.
+  event; only an access or the init walk defers an event; an event replaces only the old
+  deferred event of an entry pending copy, with the drain of that event in its cycle; an
+  operation that counts an old deferred event adds nothing else; every operation on a
+  copy-pending entry copies it; during init an entry's first operation adds to zero and no
+  operation on that entry is ahead of it in the pipeline, and no access, snapshot request or
+  old deferred event occurs; init ends within 2 x DEPTH + 2 cycles (a simulation-only
+  count); event, access, drain and copy indices are in range; an access issues only when
+  the bank is ready.
 * ``ita_obs``: pending banks are within the banks of the access; both drop banks issue an
   access in the same cycle; every bank of the access is in S3 and done in the cycles the
   unit expects; an access issues once; results are collected only after every bank has
@@ -794,6 +815,16 @@ on this RTL: 217,985 cells, 28,191 flip-flops, 155 macros, 55,368.6 um2 (its tra
 slot banks; its counter RAMs of the port and maintenance banks are now 32 words); the RTL
 before these changes was not synthesized in the Edge-switch configuration, so there is no
 figure to compare.
+
+These figures are of the RTL before the banks' init ("Init") replaced a unit-wide sweep that
+wrote one address per cycle; the present RTL has not been synthesized. Counted from the RTL
+(not a synthesis figure), the change adds per bank two flip-flops (the init state and the
+zero-base flag in S1) and one gate per bit of the RAM word (the zero base), and removes the
+unit's 11 sweep flip-flops with their incrementer, per bank the sweep's selection of the write
+address and data of both RAMs (one gate per bit of each word) and the sweep's clear of the
+three per-entry flag sets; no RAM bit changes. In Lab-min that is 25 flip-flops and about
+1,450 gates added against 11 flip-flops and about 4,100 gates removed (Edge-switch about
+6,200 removed), so by this count the unit does not grow.
 
 Why the counter banks are not merged into fewer, shared update pipelines on Lab-min: this
 chapter counts every class at one event per cycle, each in its own bank ("Event path and its

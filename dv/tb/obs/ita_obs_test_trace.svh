@@ -322,10 +322,11 @@ class ita_obs_test_trace extends ita_obs_test_bank_base;
     status_check(0, 0, 0, 0, 0, 0, 0);
     check(n_irq == irq_base, "IRQ_OBS_TRACE pulse with EN 0");
     ctrl_write(1'b1, 1'b0, 1'b0);
-    // Bursts of 1 to 4 cycles: nothing lost
+    // Bursts of 1 to 4 cycles: nothing lost, fewer records than slots (in stop mode the
+    // record written into the last slot sets FULL)
     for (int k = 0; k < 24; k++) begin
       ctrl_write(1'b1, 1'b0, 1'b1);
-      while (offered.size() + NS * 4 <= nrec) burst(1 + $urandom % 4, ($urandom % 2) == 0);
+      while (offered.size() + NS * 4 < nrec) burst(1 + $urandom % 4, ($urandom % 2) == 0);
       status_check(offered.size(), 0, 0, offered.size(), 0, 0, lasts(0, offered.size()));
       check_set(offered.size());
       pulses_check(lasts(0, offered.size()));

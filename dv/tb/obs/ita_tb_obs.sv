@@ -53,12 +53,17 @@ module ita_tb_obs;
   );
 
   // Preload of a counter entry: a value written straight into a bank's RAM array (the
-  // histogram bank keeps only the packet half).
+  // histogram bank keeps only the packet half). The bank forwards its last write in place of
+  // the RAM word (the init walk's last copy after reset): an entry held there is preloaded
+  // there too.
   for (genvar b = 0; b < ita_obs_pkg::NUM_BANKS; b++) begin : g_pre
     localparam int unsigned PW = ita_obs_pkg::bank_has_bytes(b) ? 128 : 64;
     always @(negedge clk) begin
       if (vif.pre_vld && vif.pre_bank == b) begin
         u_dut.g_bank[b].u_bank.u_ram.g_flops.mem_r[vif.pre_idx] = PW'(vif.pre_val);
+        if (32'(u_dut.g_bank[b].u_bank.last_idx_r) == 32'(vif.pre_idx)) begin
+          u_dut.g_bank[b].u_bank.last_r = 128'(PW'(vif.pre_val));
+        end
       end
     end
   end
