@@ -587,6 +587,10 @@ Run on this RTL:
   every frame byte for byte with its metadata and the drop counts; its figures are not quoted
   here, as no make target measures them.
 
+* On the RTL in which a header beat ends an inject frame (a runt of 0 bytes): ``make test
+  TB=ing`` in both configurations, 22 of 22 runs pass; no run of that bench sends an inject
+  frame that ends on the header's second beat.
+
 Not run: synthesis and timing at 625 MHz (the paths named in "Timing" below are estimates);
 coverage.
 

@@ -987,3 +987,26 @@ run on this RTL (Verilator 5.052, random initial state, assertions on):
 * Synthesis: ``make synth-unit UNIT=obs UNIT_STEP=synth ITA_CFG=lab`` and the same target in
   the Edge-switch configuration (figures above). Not run: timing, layout, coverage, formal
   proofs.
+
+Init of the counter banks ("Init": events counted from the first cycle after reset, the walk
+claiming slots), what was run on this RTL (Verilator 5.052, random initial state, assertions
+on):
+
+* ``make lint`` (Verilator ``-Wall``, slang, Verible's format check): clean.
+* The unit bench (``make test TB=obs``, both configurations): 38 of 38 runs pass, with two
+  bench changes that follow this RTL: the ``carry`` run's preload also writes the bank's
+  last-write register when that register holds the preloaded entry (after init it holds the
+  walk's last entry), and the ``trace`` test's bursts that must lose nothing stop below the
+  slot count (with init two cycles longer, ``trace2`` on Edge-switch filled every slot, where
+  the tracer rightly sets FULL). No run of the unit bench sends events during init.
+* Top level, Lab-min (``make test TB=top CFG=lab``, single runs through their result files):
+  ``counters``, ``reset_traffic``, ``reset_domains``, ``interrupts``, ``trace``, ``capture``
+  and ``obs_exact`` pass. None of them sends frames while the banks initialize.
+* A development bench outside the project (one bank alone, 40 resets, events from the first
+  cycle after each at densities up to one per cycle on one, three or all entries, the RAM
+  words compared with the sums of the events after a quiet period): a bank of 32 entries
+  with ingress bulk events and one of 20 entries with single events, no error, the longest
+  init 64 and 40 cycles (2 x DEPTH). The same bench with the zero base removed in a copy of
+  the bank (a deliberate test fault) fails.
+* Not run: synthesis, timing, coverage, formal proofs, ``make mutants``, the Edge-switch top
+  level.
