@@ -74,8 +74,8 @@ slot and the deferred event along. Each deferral costs the walk at most one cycl
 init ends within 2 x DEPTH cycles whatever the event rate, and in DEPTH + 1 cycles without
 events. ``o_init_done`` (registered) rises in the second cycle after every bank's init has
 ended: DEPTH + 2 cycles of the histogram bank (total queues x 8 entries: 578 cycles on
-Edge-switch, 162 on Lab-min), since no dequeue, and so no histogram event, comes before the
-block's init done. A table access that arrives before ``o_init_done`` waits for it; a snapshot
+Edge-switch, 162 on Lab-min, counted from the RTL, not measured), since no dequeue, and so no
+histogram event, comes before the block's init done. A table access that arrives before ``o_init_done`` waits for it; a snapshot
 request before it is ignored. The histogram edges, the watermarks and the snapshot count and
 timestamp are registers with a reset; the watermarks follow the occupancy from the block's
 init done on, before which no frame enters the buffer.
