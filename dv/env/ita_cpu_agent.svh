@@ -4,12 +4,14 @@
 // out.
 //
 // The inject header is ita_frame::inject_header() (inj_hdr_override for a frame with
-// inj_hdr_raw set: invalid headers). A reset of the control domain or of the core domain (both
-// reset the inject port) while a frame is being injected ends that frame: tvalid falls, the
-// rest of the frame is not sent (the inject port takes the first beat after its reset as a
-// frame's start), and the next frame starts after the reset; such frames are counted in
-// inj_aborted. A frame taken from the mailbox while either reset is asserted is not driven:
-// it goes to skipped, from which the test takes it back.
+// inj_hdr_raw set: invalid headers); a frame with inj_cut set ends after that many bytes of
+// header and data (ita_frame::inj_stream_len()), so a frame can end inside its header. A reset
+// of the control domain or of the core domain (both reset the inject port) while a frame is
+// being injected ends that frame: tvalid falls, the rest of the frame is not sent (the inject
+// port takes the first beat after its reset as a frame's start), and the next frame starts
+// after the reset; such frames are counted in inj_aborted. A frame taken from the mailbox
+// while either reset is asserted is not driven: it goes to skipped, from which the test takes
+// it back.
 class ita_cpu_agent;
   virtual ita_axis_if    inj_vif;
   virtual ita_axis_if    trap_vif;
@@ -84,6 +86,8 @@ class ita_cpu_agent;
       all.delete();
       foreach (h[i]) all.push_back(h[i]);
       foreach (f.data[i]) all.push_back(f.data[i]);
+      // A frame cut short (inj_cut) ends after that many bytes, inside its header or data.
+      while (all.size() > f.inj_stream_len()) void'(all.pop_back());
       nbeats = (all.size() + 7) / 8;
       rst0 = rst_seen;
       cut = 1'b0;

@@ -6,6 +6,10 @@
 // remainder from frame to frame so the average is exact; GAP_RANDOM leaves 0..idle_max idle
 // beats between frames and, with mid_gap_pct, idle beats inside a frame (tvalid low; legal
 // AXI4-Stream, a receive MAC has no tready). A frame's mac_err sets tuser on its last beat.
+// start_hold: while set, the driver presents the first beat of its next frame and holds it
+// there; the frame goes on from the first clock edge after start_hold is cleared, which
+// samples that first beat (a test releases the resets and clears it at once, so that a frame
+// starts in the first receive cycle after the release).
 class ita_mac_driver;
   typedef enum int unsigned {
     GAP_ZERO   = 0,
@@ -24,6 +28,7 @@ class ita_mac_driver;
   longint unsigned       frames_sent;
   longint unsigned       beats_sent;
   bit                    busy;  // a frame is being driven or is queued
+  bit                    start_hold;
   local int unsigned     ifg_rem;  // byte times owed to the 25GbE spacing
 
   function new(int unsigned p, virtual ita_mac_rx_if v, virtual ita_clk_rst_if cr);
@@ -37,6 +42,7 @@ class ita_mac_driver;
     frames_sent = 0;
     beats_sent  = 0;
     busy        = 1'b0;
+    start_hold  = 1'b0;
     ifg_rem     = 0;
   endfunction
 
@@ -81,6 +87,7 @@ class ita_mac_driver;
       vif.tlast  <= (b == nbeats - 1);
       vif.tuser  <= (b == nbeats - 1) && f.mac_err;
       beats_sent++;
+      if (b == 0 && start_hold) wait (!start_hold);
     end
     f.t_last = crif.core_cycle;
     frames_sent++;

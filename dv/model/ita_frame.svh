@@ -10,6 +10,7 @@
 typedef class ita_mdl_parser;
 
 class ita_frame;
+  localparam int unsigned INJ_HDR_B = 16;  // the CPU inject header (ingress chapter)
   byte unsigned data[$];
   int unsigned id;  // testbench sequence number, unique per run
   int unsigned src_port;  // MAC port, or the CPU port for an injected frame
@@ -23,6 +24,9 @@ class ita_frame;
   int unsigned trace_id;
   bit [7:0] inj_hdr_override[16];  // used when inj_hdr_raw is set
   bit inj_hdr_raw;  // send inj_hdr_override as the inject header
+  // Bytes of the inject stream the CPU agent sends, inject header included, when below the
+  // header and data together (a frame cut short, down to inside its header); 0: all of them
+  int unsigned inj_cut;
   // Core bus
   ita_pkg::sop_meta_t meta;  // metadata carried with the start word
   int unsigned start_lane;  // lane of byte 0 in its first word
@@ -43,6 +47,7 @@ class ita_frame;
   function new();
     inj_mode    = ita_pkg::INJ_NONE;
     inj_hdr_raw = 1'b0;
+    inj_cut     = 0;
     stack_name  = "";
     meta        = '0;
     exp         = null;
@@ -69,6 +74,14 @@ class ita_frame;
     return data.size();
   endfunction
 
+  // Bytes on the inject stream of an injected frame: the 16-byte inject header and the data,
+  // or inj_cut of them.
+  function int unsigned inj_stream_len();
+    int unsigned n;
+    n = INJ_HDR_B + data.size();
+    return (inj_cut != 0 && inj_cut < n) ? inj_cut : n;
+  endfunction
+
   function ita_frame copy();
     ita_frame f;
     f                  = new();
@@ -84,6 +97,7 @@ class ita_frame;
     f.trace_id         = trace_id;
     f.inj_hdr_override = inj_hdr_override;
     f.inj_hdr_raw      = inj_hdr_raw;
+    f.inj_cut          = inj_cut;
     f.meta             = meta;
     f.start_lane       = start_lane;
     f.words            = words;

@@ -33,6 +33,9 @@ class ita_mdl_expect;
   drop_class_e drop_class;
   bit rx_counted;  // counted as received by the aggregator
   int unsigned rx_len;  // length the aggregator passes on (truncated)
+  // Bytes of an aggregator drop (drop class DCLS_ING): the bytes received, for an injected
+  // frame those after its inject header
+  int unsigned ing_bytes;
   ita_mdl_copy copies[$];  // outputs of a forwarded frame (empty when dropped)
   bit replicated;  // handed to the multicast replicator (group, mirror or copy to the CPU)
   bit may_lose;  // a drop the model cannot time may take the frame whole
@@ -65,6 +68,7 @@ class ita_mdl_expect;
     drop_class   = DCLS_NONE;
     rx_counted   = 1'b0;
     rx_len       = 0;
+    ing_bytes    = 0;
     replicated   = 1'b0;
     may_lose     = 1'b0;
     state        = ST_PENDING;
@@ -110,6 +114,7 @@ class ita_mdl_expect;
     drop_class = y.drop_class;
     rx_counted = y.rx_counted;
     rx_len = y.rx_len;
+    ing_bytes = y.ing_bytes;
     replicated = y.replicated;
     learn_evt = y.learn_evt;
     copies = y.copies;

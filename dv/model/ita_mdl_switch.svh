@@ -1,15 +1,15 @@
 // ita_mdl_switch: transaction-level reference model of the whole Itasca-ESW pipeline.
 //
 // predict() takes one frame as offered at a MAC port (or the CPU inject port) and returns
-// what the switch must do with it: the aggregator's checks (receive disabled, the inject
-// header of an injected frame, runt, oversize truncation, MAC error mark), the parse, the
-// action resolution, the buffer manager's decision at the frame's end (error marks abort the
-// frame before the descriptor's action),
-// the queue, the transmit-enable check of the dispatcher and the bytes that leave (the trap
-// header in front of a frame to the CPU port). The counters of every delivered or dropped
-// frame are added by account() once the scoreboard knows the frame's fate; drops whose timing
-// the model cannot know (ingress overflow, admission, buffer exhaustion, no descriptor) are
-// marked may_lose and reconciled with the switch's drop counters by the scoreboard.
+// what the switch must do with it: the aggregator's checks (receive disabled or init not yet
+// done, the inject header of an injected frame, runt, oversize truncation, MAC error mark),
+// the parse, the action resolution, the buffer manager's decision at the frame's end (error
+// marks abort the frame before the descriptor's action), the queue, the transmit-enable check
+// of the dispatcher and the bytes that leave (the trap header in front of a frame to the CPU
+// port). The counters of every delivered or dropped frame are added by account() once the
+// scoreboard knows the frame's fate; drops whose timing the model cannot know (ingress
+// overflow, admission, buffer exhaustion, no descriptor) are marked may_lose and reconciled
+// with the switch's drop counters by the scoreboard.
 class ita_mdl_switch;
   ita_mdl_cfg        cfg;
   ita_mdl_tables     tbl;
@@ -28,6 +28,11 @@ class ita_mdl_switch;
   bit learn_errored;
   // Drops the model cannot time are possible in this run (random back-pressure, bursts).
   bit lossy;
+  // The init sweeps are done (STATUS.INIT_DONE) when the frames predicted now take their first
+  // beat; 0 for frames that arrive before it: the aggregator drops every MAC frame then as
+  // DROP_RX_DISABLED (ingress chapter, frame checks; integration chapter, "Resets").
+  bit init_done;
+  localparam int unsigned INJ_BEAT_B = 8;  // bytes of one inject-stream beat
 
   function new(ita_cfg_pkg::cfg_t c);
     cfg = new(c);
@@ -40,6 +45,7 @@ class ita_mdl_switch;
     trc = new(cfg, tbl);
     learn_errored = 1'b1;
     lossy = 1'b1;
+    init_done = 1'b1;
   endfunction
 
   // The metadata the aggregator attaches to the frame's first word.
@@ -66,21 +72,33 @@ class ita_mdl_switch;
     len = f.data.size();
     // Aggregator
     if (f.src_port == cfg.cpu_port) begin
-      // Inject header, decoded and checked by the aggregator, and stripped
+      int unsigned sl;
+      int unsigned pay;
+      // Inject header, decoded and checked by the aggregator, and stripped. The frame's reason
+      // is the one found at its first beat: an invalid header, or a frame that ends on the
+      // header's first beat, is DROP_INJECT_HEADER; one that ends on the header's second beat
+      // has no payload and is a runt. The bytes counted are those after the header.
+      sl  = f.inj_stream_len();
+      pay = (sl > ita_frame::INJ_HDR_B) ? sl - ita_frame::INJ_HDR_B : 0;
       f.inject_header(h);
       f.inj_mode  = ita_pkg::inject_mode_e'(h[0][1:0]);
       f.inj_port  = h[2];
       f.inj_queue = h[3];
       f.trace     = h[1][0];
       f.trace_id  = {h[4], h[5]};
-      if (!(h[0] inside {8'd1, 8'd2}) || (h[0] == 8'd1 && h[2] >= cfg.nports) ||
+      if (sl <= INJ_BEAT_B || !(h[0] inside {8'd1, 8'd2}) ||
+          (h[0] == 8'd1 && h[2] >= cfg.nports) ||
           (h[0] == 8'd2 && (h[2] > cfg.cpu_port || h[3] >= cfg.nqueues)))
-        return ing_drop(x, ita_pkg::DROP_INJECT_HEADER);
+        return ing_drop(x, ita_pkg::DROP_INJECT_HEADER, pay);
       if (h[0] == 8'd1) f.inj_queue = 0;
-    end else if (!tbl.rx_en[f.src_port]) begin
-      return ing_drop(x, ita_pkg::DROP_RX_DISABLED);
+      // A cut stream is modelled only short of a whole frame (its copies would need the bytes)
+      if (pay != len && pay >= ita_cfg_pkg::MIN_FRAME)
+        $fatal(1, "ita_mdl_switch: inject frame cut to %0d payload bytes, not a runt", pay);
+      len = pay;
+    end else if (!tbl.rx_en[f.src_port] || !init_done) begin
+      return ing_drop(x, ita_pkg::DROP_RX_DISABLED, len);
     end
-    if (len < ita_cfg_pkg::MIN_FRAME) return ing_drop(x, ita_pkg::DROP_RUNT);
+    if (len < ita_cfg_pkg::MIN_FRAME) return ing_drop(x, ita_pkg::DROP_RUNT, len);
     trunc = len > tbl.max_len[f.src_port];
     if (trunc) len = tbl.max_len[f.src_port];
     x.rx_counted = 1'b1;
@@ -154,8 +172,10 @@ class ita_mdl_switch;
     return 1'b1;
   endfunction
 
-  local function ita_mdl_expect ing_drop(ita_mdl_expect x, ita_pkg::drop_reason_e r);
+  local function ita_mdl_expect ing_drop(ita_mdl_expect x, ita_pkg::drop_reason_e r,
+                                         int unsigned nbytes);
     x.reason = r;
+    x.ing_bytes = nbytes;
     x.drop_class = ita_mdl_expect::DCLS_ING;
     x.may_lose = 1'b0;
     return x;
@@ -247,8 +267,7 @@ class ita_mdl_switch;
     if (x.reason != ita_pkg::DROP_NONE) begin
       if (x.drop_class == ita_mdl_expect::DCLS_MC) cnt.add_mc_drop(x.reason, x.rx_len);
       else
-        cnt.add_drop(x.reason,
-                     x.drop_class == ita_mdl_expect::DCLS_ING ? x.frm.data.size() : x.rx_len);
+        cnt.add_drop(x.reason, x.drop_class == ita_mdl_expect::DCLS_ING ? x.ing_bytes : x.rx_len);
       return;
     end
     account_copies(x.chosen == 1 ? x.alt : x);

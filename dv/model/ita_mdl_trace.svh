@@ -163,7 +163,7 @@ class ita_mdl_trace;
       v.inj_mode = x.frm.inj_mode;
       v.inj_port = ita_pkg::port_t'(x.frm.inj_port);
       v.inj_queue = ita_pkg::queue_t'(x.frm.inj_queue);
-      v.len = ita_pkg::len_t'(x.frm.data.size());
+      v.len = ita_pkg::len_t'(x.ing_bytes);
       v.drop_reason = x.reason;
       if (x.reason == ita_pkg::DROP_INJECT_HEADER) begin
         c.inj_port  = '0;

@@ -6,8 +6,10 @@
 // results and the capture tap, and table accesses from the test classes, checked against the
 // bench's models (ita_obs_model and ita_obs_slot_model for the first seven banks,
 // ita_obs_bank_model for all twelve, and the tests' own lists of trace and capture records).
-//   +test=random|latency|err_latency|carry|starve|deferred|worst|snapshot|wm|hist|trace|cap
-//   +seed=N  +accesses=N  +scenarios=N (deferred)  +rounds=N (snapshot)  +cycles=N (wm)
+//   +test=random|latency|err_latency|carry|starve|deferred|worst|snapshot|wm|hist|trace|cap|
+//   sweep_events
+//   +seed=N  +accesses=N  +scenarios=N (deferred)  +rounds=N (snapshot, sweep_events)
+//   +cycles=N (wm)
 //   +phase_cycles=N (hist)  +max_cycles=N (watchdog)
 module ita_tb_obs;
   import ita_cfg_pkg::*;
@@ -153,6 +155,11 @@ module ita_tb_obs;
       end
       "cap": begin
         ita_obs_test_cap x;
+        x = new(vif, all_ports(CFG), total_queues(CFG));
+        t = x;
+      end
+      "sweep_events": begin
+        ita_obs_test_sweep_events x;
         x = new(vif, all_ports(CFG), total_queues(CFG));
         t = x;
       end

@@ -20,4 +20,5 @@ package ita_tb_obs_pkg;
   `include "ita_obs_test_hist.svh"
   `include "ita_obs_test_trace.svh"
   `include "ita_obs_test_cap.svh"
+  `include "ita_obs_test_sweep_events.svh"
 endpackage : ita_tb_obs_pkg

@@ -58,3 +58,8 @@ obs_ARGS_cap := +test=cap +seed=71
 obs_ARGS_cap2 := +test=cap +seed=72
 obs_ARGS_cap_lab := +rounds=6
 obs_ARGS_cap2_lab := +rounds=6
+# Events on every class in every cycle during the counter sweep after the reset and after
+# resets applied under events (chapter "Observability unit", Init): every entry of every
+# counter table read exactly against the bench's model once each sweep is done.
+obs_RUNS += sweep_events
+obs_ARGS_sweep_events := +test=sweep_events +seed=81

@@ -352,6 +352,16 @@ module ita_tb_top;
         x = new(CFG);
         t = x;
       end
+      "early_drops": begin
+        ita_test_early_drops x;
+        x = new(CFG);
+        t = x;
+      end
+      "inject_runt": begin
+        ita_test_inject_runt x;
+        x = new(CFG);
+        t = x;
+      end
       default: begin
         $error("unknown test %s", name);
         $display("TEST FAILED: unknown test");

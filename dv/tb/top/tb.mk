@@ -91,6 +91,15 @@ top_ARGS_shaper := $(TOP_COMMON_ARGS) +test=shaper +seed=71
 # port lost, the slow port's excess dropped by admission and counted
 # (MEASURE slow_port_admission_drops, slow_port_lost_to_other_ports).
 top_ARGS_slow_port := $(TOP_COMMON_ARGS) +test=slow_port +seed=131
+# early_drops: frames on every MAC port from the first receive cycle after all resets are
+# released, and again after a core reset applied under traffic, until well before init done:
+# each counted once as DROP_RX_DISABLED, every counter against the model, IRQ_STATUS.
+top_RUNS += early_drops
+top_ARGS_early_drops := $(TOP_COMMON_ARGS) +test=early_drops +seed=137
+# inject_runt: inject frames that end on the inject header's second beat (DROP_RUNT, 0 bytes)
+# and the controls (header's first beat: DROP_INJECT_HEADER; short payloads: DROP_RUNT).
+top_RUNS += inject_runt
+top_ARGS_inject_runt := $(TOP_COMMON_ARGS) +test=inject_runt +seed=139
 $(foreach c,edge lab,$(foreach r,$(top_RUNS), \
   $(eval top_ARGS_$(r)_$(c) := +verilator+coverage+file+$(BUILD)/test/top_$(c)/$(r).dat)))
 
