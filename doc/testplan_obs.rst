@@ -90,86 +90,98 @@ reads with clear took out per table entry.
 Runs
 ----
 
-========== ==================================================================================
-Run        Checks
-========== ==================================================================================
-snapshot   12 rounds (``+rounds``): events on every class and dequeues in every cycle in most
-           rounds (some with two hot entries per class, one with random densities); live
-           reads with clear; a live read under load right before each request, whose
-           deferred event (any entry of its bank's events in the cycles around its issue) is
-           then read as a snapshot; the request by a TBL_OBS_CTRL write or an ``i_snap_req``
-           pulse, alternately; in every third round a second request a few cycles later that
-           replaces the first; 40 snapshot and live reads of all seven counter tables under
-           the same load; COUNT and TS; a snapshot read with clear and a write with SNAP
-           refused in cycle 1. Then, quiet: COPY_BUSY 0, every entry of every counter table
-           read as snapshot, live (exact, clear at random) and as snapshot again (unchanged
-           by the clears); 260 requests one every other cycle (COUNT modulo 256). Then a
-           reset: an ``i_snap_req`` pulse during the init sweep is ignored, COUNT and TS 0,
-           snapshot reads zero; one more loaded round and the quiet check
-snapshot2  the same, another seed
-wm         20,000 cycles (``+cycles``): reads of every queue's and the buffer's entry, a third
-           with clear, some in the cycle after a one-cycle spike of their entry, some twice in
-           a row; refused: writes, queue ids at or above total queues, the buffer entry with a
-           queue id, index bits above the layout (err in cycle 1, data zero). First 200
-           cycles with ``i_init_done`` low and occupancies up to the buffer's cells: no maximum
-           takes them (the occupancy is zero for 3 cycles either side of the rise, so the cycle
-           of the gate itself is not checked). A reset in the middle: every maximum zero
-wm2        the same, another seed
-hist       reset edges read back (8 << i, answer in cycle 2); refused: a write of a bin, a
-           queue id at or above total queues, bits above the layout, TBL_OBS_CTRL index bits
-           above the entry; then eight phases of 3,000 cycles (``+phase_cycles``), dequeues at
-           one per cycle (every third phase at half rate), on every queue or on two hot
-           queues, latencies on and around the edges: the reset edges, then random ascending
-           edges, edges 0 to 2^32 - 1, edges out of order, all edges equal, edges 1 to 7, and
-           again; each edge set written through TBL_OBS_CTRL (answer carries the edge, read
-           back) with no dequeue within 8 cycles of the writes; live reads of bins under load;
-           a snapshot in each phase with snapshot reads of bins; quiet, every bin read exactly
-           (clear at random). The bins of the two hot queues start just below 2^32 and 2^64
-           (written into the bank's RAM before any dequeue, and added to the model). A reset:
-           the edges return to their reset values. Every bin must see more than 50 dequeues
-hist2      the same, another seed
-trace      reset values (EN 1, WRAP 0, STATUS and COUNT zero, entry 3 zero, every slot all
-           zero); refused, each in cycle 3: writes of entries 1 to 3, index bits above bit 1,
-           a write of a record, slots at or above TRACE_RECORDS; half the slots one record at
-           a time (every slot exact, WPTR, WRITTEN, COMPLETE), then 20 records past the last
-           slot in stop mode (FULL, LOST_FULL 20, the first slots kept); one record at a
-           time, the interrupt count equals the records with LAST written or counted in
-           LOST_FULL; clear (STATUS, COUNT, every slot's VALID zero); EN 0 (30 records
-           ignored, no interrupt); 24 rounds of bursts of 1 to 4 cycles on random or all taps
-           (nothing lost: LOST_BUSY 0, every record in its slot set, each stage in order,
-           COMPLETE and the interrupts equal to the records with LAST); 8 bursts of 6 to 9
-           cycles on every tap in wrap mode (66 or more records, eleven per cycle: LOST_BUSY
-           0, WRITTEN = records offered, every slot exactly the newest record of its place in
-           the slot order, COMPLETE and the interrupts equal to the LAST records offered);
-           four times stop mode with one slot left and records on two taps
-           in one cycle (WRITTEN the slots, LOST_FULL 1, FULL, the last slot one of the two);
-           wrap mode one record at a time past two rounds (WRAPPED, WPTR, each slot the
-           newest record); a reset in the middle
-trace2     the same, another seed
-cap        reset values (CTRL and STATUS zero, CAPS: entries, trigger words, spare slots;
-           trigger words zero; every entry's metadata and bytes zero); refused, each in cycle
-           3: writes of STATUS and CAPS, entries 3 to 15, trigger words at or above the
-           configuration's, index bits above the layout, writes of metadata and bytes,
-           entries at or above CAPTURE; trigger words written with random bits outside the
-           fields and read back with those bits zero; 60 frames while disarmed (nothing
-           counted); three rounds (``+rounds``; six on Lab-min) of a one-shot capture past
-           the last entry (STOPPED, NOREC_FULL, every entry's metadata and eight byte chunks
-           exact, the interrupts of the first match and of the stop) and a wrap capture past
-           two rounds ending with frames back to back (one-word frames, a join in every
-           cycle the order allows; WRAPPED, WPTR, every entry the newest record); a word with
-           mask zero matches all 40 frames; 30 matching frames between first word and join
-           (every word and parse result before the first join; 32 spare slots in both
-           configurations): all recorded, NOREC_SLOT 0, then every slot free again; no
-           word enabled and EN 0 match none; three freeze
-           rounds with events on every class in every cycle (the snapshot cycle two after
-           the trigger frame's join, 30 snapshot reads against the model, COUNT up by one
-           only); a reset (CTRL, STATUS, trigger words zero), then a one-shot round. Frames:
-           20 per cent one word, 60 per cent up to 256 bytes, 20 per cent up to 1,518;
-           descriptor length different from the counted length in a fifth; 70 per cent made
-           to match an enabled word (its template frame with every field outside the mask
-           redrawn)
-cap2       the same, another seed
-========== ==================================================================================
+============ ==================================================================================
+Run          Checks
+============ ==================================================================================
+snapshot     12 rounds (``+rounds``): events on every class and dequeues in every cycle in most
+             rounds (some with two hot entries per class, one with random densities); live
+             reads with clear; a live read under load right before each request, whose
+             deferred event (any entry of its bank's events in the cycles around its issue) is
+             then read as a snapshot; the request by a TBL_OBS_CTRL write or an ``i_snap_req``
+             pulse, alternately; in every third round a second request a few cycles later that
+             replaces the first; 40 snapshot and live reads of all seven counter tables under
+             the same load; COUNT and TS; a snapshot read with clear and a write with SNAP
+             refused in cycle 1. Then, quiet: COPY_BUSY 0, every entry of every counter table
+             read as snapshot, live (exact, clear at random) and as snapshot again (unchanged
+             by the clears); 260 requests one every other cycle (COUNT modulo 256). Then a
+             reset: an ``i_snap_req`` pulse during the init sweep is ignored, COUNT and TS 0,
+             snapshot reads zero; one more loaded round and the quiet check
+snapshot2    the same, another seed
+wm           20,000 cycles (``+cycles``): reads of every queue's and the buffer's entry, a third
+             with clear, some in the cycle after a one-cycle spike of their entry, some twice in
+             a row; refused: writes, queue ids at or above total queues, the buffer entry with a
+             queue id, index bits above the layout (err in cycle 1, data zero). First 200
+             cycles with ``i_init_done`` low and occupancies up to the buffer's cells: no maximum
+             takes them (the occupancy is zero for 3 cycles either side of the rise, so the cycle
+             of the gate itself is not checked). A reset in the middle: every maximum zero
+wm2          the same, another seed
+hist         reset edges read back (8 << i, answer in cycle 2); refused: a write of a bin, a
+             queue id at or above total queues, bits above the layout, TBL_OBS_CTRL index bits
+             above the entry; then eight phases of 3,000 cycles (``+phase_cycles``), dequeues at
+             one per cycle (every third phase at half rate), on every queue or on two hot
+             queues, latencies on and around the edges: the reset edges, then random ascending
+             edges, edges 0 to 2^32 - 1, edges out of order, all edges equal, edges 1 to 7, and
+             again; each edge set written through TBL_OBS_CTRL (answer carries the edge, read
+             back) with no dequeue within 8 cycles of the writes; live reads of bins under load;
+             a snapshot in each phase with snapshot reads of bins; quiet, every bin read exactly
+             (clear at random). The bins of the two hot queues start just below 2^32 and 2^64
+             (written into the bank's RAM before any dequeue, and added to the model). A reset:
+             the edges return to their reset values. Every bin must see more than 50 dequeues
+hist2        the same, another seed
+trace        reset values (EN 1, WRAP 0, STATUS and COUNT zero, entry 3 zero, every slot all
+             zero); refused, each in cycle 3: writes of entries 1 to 3, index bits above bit 1,
+             a write of a record, slots at or above TRACE_RECORDS; half the slots one record at
+             a time (every slot exact, WPTR, WRITTEN, COMPLETE), then 20 records past the last
+             slot in stop mode (FULL, LOST_FULL 20, the first slots kept); one record at a
+             time, the interrupt count equals the records with LAST written or counted in
+             LOST_FULL; clear (STATUS, COUNT, every slot's VALID zero); EN 0 (30 records
+             ignored, no interrupt); 24 rounds of bursts of 1 to 4 cycles on random or all taps
+             (nothing lost: LOST_BUSY 0, every record in its slot set, each stage in order,
+             COMPLETE and the interrupts equal to the records with LAST); 8 bursts of 6 to 9
+             cycles on every tap in wrap mode (66 or more records, eleven per cycle: LOST_BUSY
+             0, WRITTEN = records offered, every slot exactly the newest record of its place in
+             the slot order, COMPLETE and the interrupts equal to the LAST records offered);
+             four times stop mode with one slot left and records on two taps
+             in one cycle (WRITTEN the slots, LOST_FULL 1, FULL, the last slot one of the two);
+             wrap mode one record at a time past two rounds (WRAPPED, WPTR, each slot the
+             newest record); a reset in the middle
+trace2       the same, another seed
+cap          reset values (CTRL and STATUS zero, CAPS: entries, trigger words, spare slots;
+             trigger words zero; every entry's metadata and bytes zero); refused, each in cycle
+             3: writes of STATUS and CAPS, entries 3 to 15, trigger words at or above the
+             configuration's, index bits above the layout, writes of metadata and bytes,
+             entries at or above CAPTURE; trigger words written with random bits outside the
+             fields and read back with those bits zero; 60 frames while disarmed (nothing
+             counted); three rounds (``+rounds``; six on Lab-min) of a one-shot capture past
+             the last entry (STOPPED, NOREC_FULL, every entry's metadata and eight byte chunks
+             exact, the interrupts of the first match and of the stop) and a wrap capture past
+             two rounds ending with frames back to back (one-word frames, a join in every
+             cycle the order allows; WRAPPED, WPTR, every entry the newest record); a word with
+             mask zero matches all 40 frames; 30 matching frames between first word and join
+             (every word and parse result before the first join; 32 spare slots in both
+             configurations): all recorded, NOREC_SLOT 0, then every slot free again; no
+             word enabled and EN 0 match none; three freeze
+             rounds with events on every class in every cycle (the snapshot cycle two after
+             the trigger frame's join, 30 snapshot reads against the model, COUNT up by one
+             only); a reset (CTRL, STATUS, trigger words zero), then a one-shot round. Frames:
+             20 per cent one word, 60 per cent up to 256 bytes, 20 per cent up to 1,518;
+             descriptor length different from the counted length in a fifth; 70 per cent made
+             to match an enabled word (its template frame with every field outside the mask
+             redrawn)
+cap2         the same, another seed
+sweep_events events on the eleven classes of ``evt_bus_t`` (ingress drops as bulk events) and
+             dequeue responses in every cycle from the cycle after the bench's reset release,
+             through the init sweep (total queues x 8 cycles) and 200 cycles past
+             ``o_init_done``; then no events, and every entry of the seven counter tables read
+             exactly against the model. Then two resets (``+rounds``) applied under events:
+             events up to the reset, none while it is held (5 cycles), again from the release
+             cycle on (the first sweep cycle), every class in every cycle in the first round,
+             random densities (10 to 100 per cent) with hot entries in the second; the model
+             restarts from zero at the release; every entry read exactly after each sweep. Each
+             sweep must have seen events of every class and dequeues (integration chapter,
+             "Resets": frames dropped before init done are counted, so their events come during
+             the sweep)
+============ ==================================================================================
 
 Deliberate test faults
 ----------------------
@@ -282,8 +294,9 @@ What was run
 ------------
 
 On the RTL of ``rtl/obs`` (Verilator 5.052, random initial state,
-assertions on): ``make test TB=obs`` in both configurations, 38 runs (the 18 counter runs
-and the 20 runs of this chapter): 38 passed, none failing. Figures printed by these runs
+assertions on): ``make test TB=obs`` in both configurations, the 38 runs other than
+``sweep_events`` (the 18 counter runs and 20 runs of this chapter): 38 passed (and again with
+``sweep_events`` in the bench, below). Figures printed by these runs
 (``make test TB=obs``): the snapshot runs made 1,835 to 4,627 snapshot reads each, 73 to 112
 of them of entries that may hold an old deferred event; the watermark runs 4,826 to 5,066
 reads each (1,567 to 1,663 with clear, 743 to 849 in the cycle after a spike); the histogram
@@ -291,6 +304,20 @@ runs 16,190 to 17,289 dequeues on an edge or one below it and 4,580 to 4,763 wit
 latency; the tracer runs lost 175 to 238 records in the long bursts (all counted); the
 capture runs evaluated 1,666 to 6,554 frames, 1,134 to 4,670 of them matching. The longest
 runs (trace and cap on Edge-switch) took about 44 s of wall time on a loaded machine.
+
+``sweep_events`` (both configurations) on the RTL of ``rtl/obs`` as it stands: fails. The
+chapter "Observability unit" (Init) assumes that no event arrives during the sweep, and the
+counter bank ignores every event in it: the bank's assertion ``a_no_evt_in_sweep`` fires at
+the first event (the run stops there, in under a second); run by hand with the error limit
+raised, 245, 206 and 220 counter entries (Lab-min) and 683, 656 and 478 (Edge-switch) read
+below the model after the three sweeps (0.9 s and 8.8 s of wall time). A copy of the run under
+the build folder (not in the suite) that starts the events only once ``o_init_done`` is high,
+after the first reset and after each reset, passes in Lab-min (every entry exact after the
+three phases): the model and the reads agree with the unit wherever it counts. No RTL in
+which events during the sweep are counted was run, so that the run passes there rests on the
+chapter, not on a run. The other 38 runs of ``make test TB=obs`` pass in both configurations
+on the bench with ``sweep_events`` added (``make test TB=obs JOBS=2``: 38 passed, 2 failed,
+the two ``sweep_events`` runs).
 
 The deliberate test faults above were run once each, on copies of the RTL and the bench.
 Not run: coverage, lint of the bench beyond Verible's format check (the bench is not in

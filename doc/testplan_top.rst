@@ -18,7 +18,9 @@ is registered in ``dv/tb/top/tb.mk``:
   ``line_rate_25g``, ``parser_burst``, ``mc_target``;
 * the same testbench, both configurations, the scheduler's targets: ``incast``, ``dwrr``
   (Lab-min with an offered load chosen from its configuration, see below);
-* the same testbench, both configurations, admission at its reset state: ``slow_port``.
+* the same testbench, both configurations, admission at its reset state: ``slow_port``;
+* the same testbench, both configurations, drops before init done and inject frames that end
+  inside their header: ``early_drops``, ``inject_runt``.
 
 Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run
 starts from random initial state (built with ``--x-assign unique --x-initial unique``, run
@@ -379,6 +381,38 @@ Tests
        as frames lost, port 2's queue 0 drop counter equal to them and every other queue's 0;
        every counter against the model, ``check_losses``; no cell leaked. The lowest free and
        shared free cell counts read while the traffic runs printed for information
+   * - ``early_drops``
+     - phase 1: every reset released in one core cycle; every MAC port sends frames of 60 to
+       300 bytes back to back (tvalid held high) from the first receive cycle after the
+       release for ``+window`` core cycles (Lab-min 700, Edge-switch 2,400: longer than the
+       counter sweep of total queues x 8 cycles, shorter than the prefix-match engine's init
+       sweep of 1,280 and 39,424 cycles); the first frame of each port has its first beat in
+       that first receive cycle, while the port's synchronized reset is still low, so by the
+       ingress chapter's rule (a frame taken only after a cycle without tvalid or a last beat
+       since the reset) it is no frame and is neither counted nor offered to the model.
+       Phase 2: receive disabled on every port, frames back to back, the core reset asserted
+       under them and held 60 core cycles or more while they go on; the frames end, the reset
+       is released in the idle gap, and 16 core cycles later the frames start again for the
+       same window (every one of them counted: no frame straddles the release)
+     - each phase: a STATUS read after the last frame must show INIT_DONE 0 (else the run
+       fails: it could not tell which frames came before init done); after init done every
+       counter table (ports, queues, drop reasons, replicator and exact-match tables) equal
+       to the model's (strict), which counts every frame once as ``DROP_RX_DISABLED`` with its
+       bytes and nothing else; IRQ_STATUS equal to the model's (INIT_DONE and ING_DROP);
+       ``evt_lost`` of TBL_ING_PORT 0 on every MAC port; at least one counted frame per port
+       that ended within the counter sweep
+   * - ``inject_runt``
+     - after the init sweep, IRQ_STATUS cleared; phase A: eight inject frames of 9 to 16
+       bytes (each length once): beat 1 a valid inject header (pipeline mode with port 0, or
+       directed mode with a port up to the CPU port and a queue below the configuration's),
+       beat 2 the last with 1 to 8 bytes of tkeep; phase B, the controls: eight frames of 1 to
+       8 bytes (the header's first beat only) and eight with a valid header and a payload of 1
+       to 59 bytes
+     - after each phase: every counter table equal to the model's (strict): phase A
+       ``DROP_RUNT`` 8 packets and 0 bytes and nothing else; phase B also
+       ``DROP_INJECT_HEADER`` 8 packets and 0 bytes and ``DROP_RUNT`` 8 more with the
+       payloads' bytes; IRQ_STATUS equal to the model's (ING_DROP only), cleared after each
+       phase
    * - ``dwrr``
      - Edge-switch: port 1's eight queues in the DWRR group, weights 1, 2, 3, 5, 7, 9, 11, 13
        (quantum weight x 256 bytes), each queue limited to 400 cells by admission. Lab-min:
