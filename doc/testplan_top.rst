@@ -1052,3 +1052,39 @@ stimulus of every top-level run, for the testbench's owner to decide); shorter r
 setup and counter read-back of the Edge-switch runs (the AXI4-Lite master's random delays,
 the number of data words read per counter); idle MAC drivers that do not drive their idle
 values again in every cycle.
+
+Drops before init done and inject frames that end in their header (this revision)
+---------------------------------------------------------------------------------
+
+``early_drops`` and ``inject_runt`` are written from the integration chapter ("Resets"), the
+ingress chapter (frame checks, "CPU inject header"), the observability chapter's counters and
+the register chapter (IRQ_STATUS); the model gained the drop of MAC frames before init done
+(``ita_mdl_switch::init_done``) and inject frames cut inside their header
+(``ita_frame::inj_cut``, sent so by the CPU agent). Run on the RTL as it stands (single runs,
+``make BUILD=... build/.../test/top_<cfg>/<run>.result``, and by hand with the error limit
+raised to see every check):
+
+* ``early_drops``: fails in both configurations. The ingress drops of the frames whose last
+  beat comes during the counter sweep are not counted (the counter bank's assertion
+  ``a_no_evt_in_sweep`` fires, and the registered run stops at its error limit). With the
+  limit raised: Lab-min phase 1 ``DROP_RX_DISABLED`` 69 of 76 frames (12,988 of 14,695 bytes),
+  phase 2 67 of 82; Edge-switch 438 of 549 and 419 of 535; in every phase IRQ_STATUS, the
+  ``evt_lost`` flags and every other counter equal the model's, and a STATUS read after the
+  early traffic showed INIT_DONE 0 (Lab-min 860 and 829 core cycles after the release,
+  Edge-switch 2,594 and 2,588). 75 s (Lab-min) and 213 s (Edge-switch) of wall time.
+* ``inject_runt``: fails in both configurations: phase A ``DROP_RUNT`` 0 where the model has
+  8 packets and 0 bytes, IRQ_STATUS 0 where the model has ING_DROP; phase B (the controls)
+  ``DROP_INJECT_HEADER`` 8 packets 0 bytes and the 8 short payloads as ``DROP_RUNT`` (Lab-min
+  273 bytes, Edge-switch 181) equal the model's. 20 to 113 s (Lab-min, by load) and 173 s
+  (Edge-switch).
+* A copy of the RTL under the build folder (not in the project) with two stand-in changes,
+  the ingress frame writer taking a last header beat as the frame's end and the ingress drop
+  events held in their counting slots until the observability unit's sweep is done: both
+  runs pass in Lab-min (``early_drops`` 76 of 76 and 82 of 82 frames, ``inject_runt`` 8
+  runts of 0 bytes, every counter and IRQ_STATUS equal to the model's). These stand-ins are
+  not the repairs, which are made elsewhere; they show that the runs pass once the frames
+  are counted as the chapters say.
+* ``make test TB=top CFG=lab JOBS=2`` with the model change: the 28 earlier runs pass, the
+  two new runs fail as above (28 passed, 2 failed; 28 min wall). The Edge-switch's earlier
+  runs were not run with the model change (for every frame that they send, ``ing_bytes`` is
+  the frame's length as before and ``init_done`` stays 1).
