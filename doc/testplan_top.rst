@@ -18,7 +18,9 @@ is registered in ``dv/tb/top/tb.mk``:
   ``line_rate_25g``, ``parser_burst``, ``mc_target``;
 * the same testbench, both configurations, the scheduler's targets: ``incast``, ``dwrr``
   (Lab-min with an offered load chosen from its configuration, see below);
-* the same testbench, both configurations, admission at its reset state: ``slow_port``.
+* the same testbench, both configurations, admission at its reset state: ``slow_port``;
+* the same testbench, both configurations, drops before init done and inject frames that end
+  inside their header: ``early_drops``, ``inject_runt``.
 
 Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run
 starts from random initial state (built with ``--x-assign unique --x-initial unique``, run
@@ -379,6 +381,38 @@ Tests
        as frames lost, port 2's queue 0 drop counter equal to them and every other queue's 0;
        every counter against the model, ``check_losses``; no cell leaked. The lowest free and
        shared free cell counts read while the traffic runs printed for information
+   * - ``early_drops``
+     - phase 1: every reset released in one core cycle; every MAC port sends frames of 60 to
+       300 bytes back to back (tvalid held high) from the first receive cycle after the
+       release for ``+window`` core cycles (Lab-min 700, Edge-switch 2,400: longer than the
+       counter sweep of total queues x 8 cycles, shorter than the prefix-match engine's init
+       sweep of 1,280 and 39,424 cycles); the first frame of each port has its first beat in
+       that first receive cycle, while the port's synchronized reset is still low, so by the
+       ingress chapter's rule (a frame taken only after a cycle without tvalid or a last beat
+       since the reset) it is no frame and is neither counted nor offered to the model.
+       Phase 2: receive disabled on every port, frames back to back, the core reset asserted
+       under them and held 60 core cycles or more while they go on; the frames end, the reset
+       is released in the idle gap, and 16 core cycles later the frames start again for the
+       same window (every one of them counted: no frame straddles the release)
+     - each phase: a STATUS read after the last frame must show INIT_DONE 0 (else the run
+       fails: it could not tell which frames came before init done); after init done every
+       counter table (ports, queues, drop reasons, replicator and exact-match tables) equal
+       to the model's (strict), which counts every frame once as ``DROP_RX_DISABLED`` with its
+       bytes and nothing else; IRQ_STATUS equal to the model's (INIT_DONE and ING_DROP);
+       ``evt_lost`` of TBL_ING_PORT 0 on every MAC port; at least one counted frame per port
+       that ended within the counter sweep
+   * - ``inject_runt``
+     - after the init sweep, IRQ_STATUS cleared; phase A: eight inject frames of 9 to 16
+       bytes (each length once): beat 1 a valid inject header (pipeline mode with port 0, or
+       directed mode with a port up to the CPU port and a queue below the configuration's),
+       beat 2 the last with 1 to 8 bytes of tkeep; phase B, the controls: eight frames of 1 to
+       8 bytes (the header's first beat only) and eight with a valid header and a payload of 1
+       to 59 bytes
+     - after each phase: every counter table equal to the model's (strict): phase A
+       ``DROP_RUNT`` 8 packets and 0 bytes and nothing else; phase B also
+       ``DROP_INJECT_HEADER`` 8 packets and 0 bytes and ``DROP_RUNT`` 8 more with the
+       payloads' bytes; IRQ_STATUS equal to the model's (ING_DROP only), cleared after each
+       phase
    * - ``dwrr``
      - Edge-switch: port 1's eight queues in the DWRR group, weights 1, 2, 3, 5, 7, 9, 11, 13
        (quantum weight x 256 bytes), each queue limited to 400 cells by admission. Lab-min:
@@ -1018,3 +1052,39 @@ stimulus of every top-level run, for the testbench's owner to decide); shorter r
 setup and counter read-back of the Edge-switch runs (the AXI4-Lite master's random delays,
 the number of data words read per counter); idle MAC drivers that do not drive their idle
 values again in every cycle.
+
+Drops before init done and inject frames that end in their header (this revision)
+---------------------------------------------------------------------------------
+
+``early_drops`` and ``inject_runt`` are written from the integration chapter ("Resets"), the
+ingress chapter (frame checks, "CPU inject header"), the observability chapter's counters and
+the register chapter (IRQ_STATUS); the model gained the drop of MAC frames before init done
+(``ita_mdl_switch::init_done``) and inject frames cut inside their header
+(``ita_frame::inj_cut``, sent so by the CPU agent). Run on the RTL as it stands (single runs,
+``make BUILD=... build/.../test/top_<cfg>/<run>.result``, and by hand with the error limit
+raised to see every check):
+
+* ``early_drops``: fails in both configurations. The ingress drops of the frames whose last
+  beat comes during the counter sweep are not counted (the counter bank's assertion
+  ``a_no_evt_in_sweep`` fires, and the registered run stops at its error limit). With the
+  limit raised: Lab-min phase 1 ``DROP_RX_DISABLED`` 69 of 76 frames (12,988 of 14,695 bytes),
+  phase 2 67 of 82; Edge-switch 438 of 549 and 419 of 535; in every phase IRQ_STATUS, the
+  ``evt_lost`` flags and every other counter equal the model's, and a STATUS read after the
+  early traffic showed INIT_DONE 0 (Lab-min 860 and 829 core cycles after the release,
+  Edge-switch 2,594 and 2,588). 75 s (Lab-min) and 213 s (Edge-switch) of wall time.
+* ``inject_runt``: fails in both configurations: phase A ``DROP_RUNT`` 0 where the model has
+  8 packets and 0 bytes, IRQ_STATUS 0 where the model has ING_DROP; phase B (the controls)
+  ``DROP_INJECT_HEADER`` 8 packets 0 bytes and the 8 short payloads as ``DROP_RUNT`` (Lab-min
+  273 bytes, Edge-switch 181) equal the model's. 20 to 113 s (Lab-min, by load) and 173 s
+  (Edge-switch).
+* A copy of the RTL under the build folder (not in the project) with two stand-in changes,
+  the ingress frame writer taking a last header beat as the frame's end and the ingress drop
+  events held in their counting slots until the observability unit's sweep is done: both
+  runs pass in Lab-min (``early_drops`` 76 of 76 and 82 of 82 frames, ``inject_runt`` 8
+  runts of 0 bytes, every counter and IRQ_STATUS equal to the model's). These stand-ins are
+  not the repairs, which are made elsewhere; they show that the runs pass once the frames
+  are counted as the chapters say.
+* ``make test TB=top CFG=lab JOBS=2`` with the model change: the 28 earlier runs pass, the
+  two new runs fail as above (28 passed, 2 failed; 28 min wall). The Edge-switch's earlier
+  runs were not run with the model change (for every frame that they send, ``ing_bytes`` is
+  the frame's length as before and ``init_done`` stays 1).
