@@ -16,6 +16,8 @@ the cell shadow assertions), ``ita_bm_release.sv`` (return of cells: walk queue,
 counts, release queue, walker), ``ita_bm_align.sv`` (frame realignment),
 ``ita_bm_write.sv`` (cell collection, allocation, linking, frame records), ``ita_bm_arb.sv``
 (bank arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join),
+``ita_bm_order.sv`` (order per source port between unicast frames and copies, `Hazards and
+how they are resolved`_, Order),
 ``ita_bm_enq.sv`` (enqueue stage: round robin, admission decision), ``ita_bm_adm_cfg.sv``
 (admission configuration and its tables), ``ita_bm_ref.sv`` (reference counts, final FIFO),
 ``ita_bm_walk.sv`` (the walker of cell chains), ``ita_bm_ta.sv`` (table access of the cells,
@@ -100,8 +102,10 @@ Function
   single queue and is counted on ``o_evt_drop_core`` only. The join takes one frame per cycle;
   it waits while its outcome cannot go on (enqueue stage busy with a request of the
   replicator, replicator's frame FIFO full, walk queue full; never on the release queue,
-  below), and a join drop also waits in a cycle in which the enqueue stage decides a unicast
-  request (the two drop sources share the event outputs; at most two cycles).
+  below), a unicast frame also while a frame of its source port that came before it is in the
+  replicator (`Hazards and how they are resolved`_, Order), and a join drop also waits in a
+  cycle in which the enqueue stage decides a unicast request (the two drop sources share the
+  event outputs; at most two cycles).
 * **Drops of the editor.** The editor's drop events (``i_evt_drop_ped``) pass to
   ``o_evt_drop_core`` in cycles without a BM drop; in a cycle with one,
   ``o_evt_drop_ped_busy`` is high and the editor holds its event. ``o_irq_exhausted`` and
@@ -125,7 +129,9 @@ enqueue per cycle, for the unicast frames of the join and for the copies of the 
 (``i_mc_copy``). It takes at most one request per cycle:
 
 * **Round robin.** When both the join's unicast request and a copy request wait, they take
-  turns (the one not taken last goes); a lone request goes at once. The unicast line-rate
+  turns (the one not taken last goes); a lone request goes at once. The two are then of
+  different source ports: a unicast frame does not request while a frame of its port is in the
+  replicator (`Hazards and how they are resolved`_, Order). The unicast line-rate
   target needs at most one request in 2 cycles on average (64-byte frames on eight ports:
   one frame per 2.1 cycles) and the multicast target 8 copies in 55 cycles, so each side keeps
   its rate.
@@ -551,8 +557,20 @@ Hazards and how they are resolved
 * **Descriptor credits.** The parser sends at most ``DESC_CREDITS`` descriptors without a
   credit back; the FIFO asserts that it never overflows.
 * **Order.** Frame records and descriptors are both in frame order; the join takes them in
-  pairs. Frames are enqueued in arrival order, so frames from one source to one queue keep
-  their order.
+  pairs, and the enqueue stage decides and enqueues requests in the order it takes them. Per
+  source port (the descriptor's ``src_port``) ``ita_bm_order`` counts the frames handed to the
+  replicator whose last copy request the enqueue stage has not taken yet; a unicast frame of
+  that port waits at the join while the count is not zero (a register: the frame is taken in
+  the cycle after that last request at the earliest). A frame handed over after a unicast
+  frame of its port is handed over after that frame was taken, so its copies follow it. So
+  every request of one source port, unicast frame or copy, enters the enqueue stage in arrival
+  order, and frames from one ingress port to one egress queue leave in arrival order whatever
+  path they take: a frame flooded and the next one forwarded, a mirrored or copied frame and
+  the next one without the flag. Order between frames of different source ports is not kept;
+  a unicast frame of another port goes past the replicator's copies (round robin). Asserted
+  (simulation only, a shadow of the frames in the replicator): no unicast frame is taken while
+  an earlier frame of its port is in the replicator, and the requests of each port are taken
+  in arrival order.
 
 Read hold
 ---------
@@ -700,7 +718,8 @@ simulation only: no word position collected twice, a cell write finds every earl
 cell collected, a cell written before its word 3 only as a frame's last cell); a cell's last word
 taken only with its write or discarded; the join (source port, length); a drop descriptor
 carries a reason; the enqueue stage's round robin grants one request per cycle and only a
-waiting one; the reference count (`Multicast references`_); the release queue bound (never
+waiting one; the order per source port (``ita_bm_order``: a count never wraps or goes below
+zero, no unicast frame taken while its port's count is not zero); the reference count (`Multicast references`_); the release queue bound (never
 pushed full; live multicast frames plus queued releases within ``CFG.NCELLS``; an entry fits its
 widths); the wait bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free
 descriptor; one link writer and one push source per bank per cycle; the editor's event held
@@ -713,7 +732,10 @@ served at its fixed latency, and the claim waits as it would without the hold, w
 that plays the editor without the hold sees. Simulation only (under ``ifndef SYNTHESIS`` because
 synthesis has no use for them): a shadow allocated bit per cell (no cell allocated twice, no
 cell freed twice, no read of a free cell); a count of the cycles since the last hold, apart from
-the gap counter (holds at least ``BM_HOLD_GAP`` cycles apart).
+the gap counter (holds at least ``BM_HOLD_GAP`` cycles apart); a shadow of the frames in the
+replicator with a sequence number per source port (copy requests of the shadow's head frame;
+no unicast frame taken with an earlier frame of its port in the shadow; each port's requests
+taken in arrival order).
 
 Known limitations
 -----------------

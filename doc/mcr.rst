@@ -185,8 +185,11 @@ Order
 Frames leave the buffer manager's join in arrival order, the frame FIFO and the pipeline keep
 that order, and the enqueue stage takes the replicator's requests in order: every copy of
 frame *n* reaches the queue manager before any copy of frame *n* + 1, so the copies in each
-queue are in frame order. Order between a multicast copy and a unicast frame of another
-flow is not kept (specification, architecture chapter, "Ordering, flow control, errors").
+queue are in frame order. A unicast frame waits at the buffer manager's join while a frame
+of its source port that came before it is in the replicator, so frames from one ingress port
+to one egress queue leave in arrival order, copies and unicast frames alike (:doc:`bm`,
+"Hazards and how they are resolved", Order). Order between frames of different ingress ports
+is not kept.
 
 Interfaces
 ----------

@@ -3,6 +3,7 @@ ita_bm_align.sv
 ita_bm_write.sv
 ita_bm_arb.sv
 ita_bm_rd.sv
+ita_bm_order.sv
 ita_bm_admit.sv
 ita_bm_enq.sv
 ita_bm_adm_cfg.sv

@@ -1,21 +1,20 @@
 // ita_bm_admit: joins each written frame with its descriptor and decides where it goes.
 //
-// Function: frames and descriptors arrive in the same order, without tags; the join takes
-// the heads of the frame record FIFO and the descriptor FIFO together (at most one frame per
-// cycle) and asserts that they belong together (source port, and length for a frame without
-// error mark). The frame is dropped, with exactly one reason, in this order of precedence:
-//   error mark on the last word: DROP_OVERSIZE (truncated) or DROP_MAC_ERROR;
-//   descriptor action ACT_DROP: the descriptor's drop reason;
-//   a cell could not be allocated: DROP_BUF_EXHAUSTED;
-// otherwise a multicast frame (ACT_GROUP, or ACT_FORWARD with mirror or copy to CPU) is handed
-// to the replicator and a unicast one becomes a request to the enqueue stage, which decides
-// admission. A dropped frame with cells goes to the walk queue.
-// Ordering: a drop of the join shares the event outputs and the walk queue with the drops of
-// the enqueue stage; it waits in a cycle in which the enqueue stage decides a unicast request
-// (i_drop_block), so the two never meet.
-// Latency: the join is combinational on the FIFO heads; o_res_credit, the drop events and the
-// interrupt pulse are registered (one cycle after the join); the unicast request and the
-// multicast hand-over are combinational.
+// Function: frames and descriptors arrive in the same order, without tags; the join takes the
+// heads of the frame record and descriptor FIFOs together (at most one frame per cycle) and
+// asserts that they belong together (source port; length for a frame without error mark).
+// The frame is dropped with one reason, in this order of precedence: error mark on the last
+// word (DROP_OVERSIZE when truncated, else DROP_MAC_ERROR); ACT_DROP (the descriptor's drop
+// reason); a cell could not be allocated (DROP_BUF_EXHAUSTED). Otherwise a multicast frame
+// (ACT_GROUP, or ACT_FORWARD with mirror or copy to CPU) is handed to the replicator and a
+// unicast one becomes a request to the enqueue stage. A dropped frame with cells goes to the
+// walk queue.
+// Ordering: a unicast frame waits while an earlier frame of its source port is in the
+// replicator (ita_bm_order), so frames of one source port enter the enqueue stage in arrival
+// order. A join drop waits in a cycle in which the enqueue stage decides a unicast request
+// (i_drop_block): the two share the event outputs and the walk queue.
+// Latency: the join is combinational on the FIFO heads, as are the unicast request and the
+// hand-over; o_res_credit, the drop events and the interrupt pulse one cycle after the join.
 // Handshakes: o_u.vld/i_u_take, o_mc_frm.vld/i_mc_frm_rdy; room in the walk queue as an input
 // (a multicast frame needs no room in the release queue: it has an entry per buffer cell).
 module ita_bm_admit
@@ -47,6 +46,10 @@ module ita_bm_admit
     output logic      o_wq_push,
     output bm_walk_t  o_wq,
     input  logic      i_drop_block,    // the enqueue stage decides a unicast request now
+    // Copy requests taken by the enqueue stage (for the order per source port)
+    input  logic      i_m_take,
+    input  logic      i_m_last,        // ... the frame's last request
+    input  port_t     i_m_port,        // ... its frame's source port
     // Packet-trace record of a traced frame dropped here or handed to the replicator
     output trc_tap_t  o_trc,
     // Events
@@ -64,23 +67,26 @@ module ita_bm_admit
   /* verilator lint_off UNUSEDSIGNAL */
   // The group and mirror fields, the VLAN and the traffic class of the descriptor are for the
   // replicator (carried in o_mc_frm), not read here.
-  pkt_desc_t    desc;
+  pkt_desc_t                    desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic         join_rdy;
-  logic         go;
-  logic         drop;
-  logic         is_mc;
-  drop_reason_e reason;
-  logic         needs_walk;
-  logic         qdrop;
-  logic         drop_ok;
-  logic         u_vld;
-  cnt_evt_t     evt_drop_r;
-  cnt_evt_t     evt_qdrop_r;
-  logic         credit_r;
-  logic         irq_ex_r;
-  qid_t         qid;
+  logic                         join_rdy;
+  logic                         go;
+  logic                         drop;
+  logic                         is_mc;
+  drop_reason_e                 reason;
+  logic                         needs_walk;
+  logic                         qdrop;
+  logic                         drop_ok;
+  logic                         u_vld;
+  logic                         u_take;
+  logic                         handoff;
+  logic         [2**PORT_W-1:0] src_pend;
+  cnt_evt_t                     evt_drop_r;
+  cnt_evt_t                     evt_qdrop_r;
+  logic                         credit_r;
+  logic                         irq_ex_r;
+  qid_t                         qid;
 
   assign desc     = i_desc;
   assign join_rdy = i_rec_vld && i_desc_vld;
@@ -112,8 +118,26 @@ module ita_bm_admit
   assign needs_walk = drop && (i_rec.ncells != '0);
   assign drop_ok = !i_drop_block && (!needs_walk || i_wq_room);
 
-  // The unicast request needs room in the walk queue too: the enqueue stage may drop it.
-  assign u_vld = join_rdy && !drop && !is_mc && i_wq_room;
+  // The unicast request needs room in the walk queue too: the enqueue stage may drop it. It
+  // waits while an earlier frame of its source port is in the replicator.
+  assign u_vld = join_rdy && !drop && !is_mc && i_wq_room && !src_pend[desc.src_port];
+  assign u_take = go && !drop && !is_mc;
+  assign handoff = go && !drop && is_mc;
+
+  ita_bm_order #(
+      .CFG(CFG)
+  ) u_order (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_u_take      (u_take),
+      .i_u_port      (desc.src_port),
+      .i_handoff     (handoff),
+      .i_handoff_port(desc.src_port),
+      .i_m_take      (i_m_take),
+      .i_m_last      (i_m_last),
+      .i_m_port      (i_m_port),
+      .o_pend        (src_pend)
+  );
 
   always_comb begin
     go = 1'b0;
