@@ -557,20 +557,15 @@ Hazards and how they are resolved
 * **Descriptor credits.** The parser sends at most ``DESC_CREDITS`` descriptors without a
   credit back; the FIFO asserts that it never overflows.
 * **Order.** Frame records and descriptors are both in frame order; the join takes them in
-  pairs, and the enqueue stage decides and enqueues requests in the order it takes them. Per
-  source port (the descriptor's ``src_port``) ``ita_bm_order`` counts the frames handed to the
-  replicator whose last copy request the enqueue stage has not taken yet; a unicast frame of
-  that port waits at the join while the count is not zero (a register: the frame is taken in
-  the cycle after that last request at the earliest). A frame handed over after a unicast
-  frame of its port is handed over after that frame was taken, so its copies follow it. So
-  every request of one source port, unicast frame or copy, enters the enqueue stage in arrival
-  order, and frames from one ingress port to one egress queue leave in arrival order whatever
-  path they take: a frame flooded and the next one forwarded, a mirrored or copied frame and
-  the next one without the flag. Order between frames of different source ports is not kept;
-  a unicast frame of another port goes past the replicator's copies (round robin). Asserted
-  (simulation only, a shadow of the frames in the replicator): no unicast frame is taken while
-  an earlier frame of its port is in the replicator, and the requests of each port are taken
-  in arrival order.
+  pairs, and the enqueue stage decides requests in the order it takes them. ``ita_bm_order``
+  counts per source port (the descriptor's ``src_port``) the frames handed to the replicator
+  whose last copy request the enqueue stage has not taken yet; a unicast frame waits at the
+  join while its port's count is not zero (a register: it goes in the cycle after that last
+  request at the earliest), and a frame handed over after a unicast frame of its port comes
+  after it. So frames from one ingress port to one egress queue leave in arrival order,
+  unicast frames and copies alike (a flooded frame and the next one forwarded, a mirrored or
+  copied frame and the next one without the flag). Frames of different source ports are not
+  kept in order: a unicast frame of another port may go before the replicator's copies.
 
 Read hold
 ---------
@@ -719,10 +714,11 @@ cell collected, a cell written before its word 3 only as a frame's last cell); a
 taken only with its write or discarded; the join (source port, length); a drop descriptor
 carries a reason; the enqueue stage's round robin grants one request per cycle and only a
 waiting one; the order per source port (``ita_bm_order``: a count never wraps or goes below
-zero, no unicast frame taken while its port's count is not zero); the reference count (`Multicast references`_); the release queue bound (never
-pushed full; live multicast frames plus queued releases within ``CFG.NCELLS``; an entry fits its
-widths); the wait bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free
-descriptor; one link writer and one push source per bank per cycle; the editor's event held
+zero, no unicast frame taken while its port's count is not zero); the reference count
+(`Multicast references`_); the release queue bound (never pushed full; live multicast
+frames plus queued releases within ``CFG.NCELLS``; an entry fits its widths); the wait
+bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free descriptor;
+one link writer and one push source per bank per cycle; the editor's event held
 while busy; the table-access response two cycles after service; the outcome of a read hold that
 the editor honoured (no read request in the cycle after it): a claiming link read served in that
 cycle, a claiming cell access in the cycle after, a claiming held write in the cycle after
@@ -771,12 +767,37 @@ Known limitations
   buffer. Two RAMs of 256 bits per bank would halve that, at the cost of a read-modify-write
   for a table write of one quarter; not done in this revision.
 * No table access reads the reference RAM.
+* A unicast frame behind a frame of its own source port in the replicator waits at the join,
+  and the frames of every port behind it wait too: with the replicator otherwise idle, n + 2
+  cycles after a frame of n candidates (the replicator's pipeline and the take of the last
+  request). Traffic that mixes unicast frames and frames with copies on one port therefore
+  joins more slowly than the enqueue stage's one request per cycle; the line-rate target
+  (unicast only) and the multicast target (one port, copies only) have no such mix.
 
 Verification status
 -------------------
 
+The order per source port between unicast frames and copies (``ita_bm_order``, this
+revision):
+
+* ``make lint``: clean. ``make test TB=bmqm``: Lab-min 15 of 16 runs passed, ``reserve``
+  failed as listed in the known issues (same message as before this revision); Edge-switch 16
+  of 16 passed. ``make test TB=top CFG=lab``: 28 of 28 passed. Edge-switch, each run by its
+  make target: ``line_rate`` (20,000 frames, 0 drops, 33,688 core cycles), ``line_rate_25g``
+  (0 drops, 42,317 cycles), ``mc_target`` (0 ingress drops, 0 copies lost, 16,000 copies
+  delivered, 2,000 frames in 110,400 cycles), ``mc_random``, ``mc_random_s2``,
+  ``mc_random_mircpu``, ``trace_copies``, ``cap_join``: passed.
+* With the join's hold removed in a copy of the RTL (not in the project), ``bmqm`` Lab-min
+  ``mcast`` stops on ``a_uni_after_copies`` (a unicast frame of port 2 taken before the copies
+  of an earlier frame of its port): the bench's traffic reaches the case, and the shadow
+  assertion sees it.
+* Not run: the other Edge-switch top-level runs; coverage; formal proofs. No test of the
+  project's own sends the case of a unicast frame right behind a flooded frame of its port to
+  one queue and checks the order at the egress port.
+
 Whole-cell writes (both configurations one cell per bank address, Lab-min cells collected
-and written in one access) and the release queue of ``CFG.NCELLS`` entries (this revision):
+and written in one access) and the release queue of ``CFG.NCELLS`` entries (earlier
+revision):
 
 * ``make lint`` (Verilator ``-Wall`` and slang on both tops, Verible's format check of every
   file): clean. ``make elab``: clean on both configurations.
