@@ -780,9 +780,9 @@ Verification status
 The order per source port between unicast frames and copies (``ita_bm_order``, this
 revision):
 
-* ``make lint``: clean. ``make test TB=bmqm``: Lab-min 15 of 16 runs passed, ``reserve``
-  failed as listed in the known issues (same message as before this revision); Edge-switch 16
-  of 16 passed. ``make test TB=top CFG=lab``: 28 of 28 passed. Edge-switch, each run by its
+* ``make lint``: clean; ``make elab``, Lab-min only: clean. ``make test TB=bmqm``: Lab-min 15
+  of 16 runs passed, ``reserve`` failed as listed in the known issues (same message as
+  before this revision); Edge-switch 16 of 16 passed. ``make test TB=top CFG=lab``: 28 of 28 passed. Edge-switch, each run by its
   make target: ``line_rate`` (20,000 frames, 0 drops, 33,688 core cycles), ``line_rate_25g``
   (0 drops, 42,317 cycles), ``mc_target`` (0 ingress drops, 0 copies lost, 16,000 copies
   delivered, 2,000 frames in 110,400 cycles), ``mc_random``, ``mc_random_s2``,
