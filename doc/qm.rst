@@ -92,20 +92,33 @@ Function
 * **Queue status.** ``o_q_pkts[q]`` (``pd_cnt_t``) is the number of packets enqueued and not
   yet dequeue-requested, a register updated the cycle after each enqueue and each dequeue
   request: in cycle t it counts every request up to cycle t-1.
-* **Occupancy**. ``o_q_cells[q]`` (``cell_cnt_t``, ``CELL_W`` + 1 bits)
-  is the number of cells of the packets in queue q: the cells of an enqueue added in the cycle
-  after it, the cells of a dequeued packet subtracted two cycles after the request (the
-  response cycle). The dequeued packet's cell count is registered in the cycle after the
-  request (stage 1); in the response cycle one subtractor forms the decremented queue's count
-  (and one its port's), which the output shows for that queue, and each queue's one adder
-  adds its operand (the enqueue's cells, the decrement's negative or their difference, formed
-  once for all queues) into its register at the cycle's end, so no RAM output reaches a
-  counter's adder in one cycle. ``o_port_cells[p]`` is the same sum over all queues of port p (CPU port last). A
-  copy of a multicast frame counts the frame's cells in its own queue, so the sums over queues,
-  and even one queue's count (two copies of a frame in one queue: a list entry, the mirror copy
-  and the CPU copy can name the same queue), can exceed the buffer; a count that would wrap its
-  ``CELL_W`` + 1 bits is asserted against. They are the occupancy inputs of the buffer
-  manager's admission and the observability unit's watermarks (top-level net ``q_cells``).
+* **Occupancy**. ``o_q_cells[q]`` is the number of cells of the packets in queue q: the
+  cells of an enqueue added in the cycle after it, the cells of a dequeued packet subtracted
+  two cycles after the request (the response cycle). ``o_port_cells[p]`` is the same sum over
+  all queues of port p (CPU port last). A copy of a multicast frame counts the frame's cells
+  in its own queue, and a replication list may name one queue many times, so one queue's
+  count and a port's reach ``qm_cells_max(CFG)`` = (NPDS + ``QM_DEQ_LAT``) x the cells of the
+  largest frame (every descriptor, and the two dequeued packets not yet subtracted, holding
+  the largest frame): Edge-switch 16,386 x 144 = 2,359,584, Lab-min 258 x 32 = 8,256. Each
+  count register has ``qm_cells_w(CFG)`` bits (Edge-switch 22, Lab-min 14; ``ita_qm_pkg``,
+  checked at elaboration) and is exact at every reachable value. The outputs are
+  ``cell_cnt_t`` (15 bits): each shows its count, less the decrement of the cycle,
+  saturated at 32,767 (Edge-switch only; Lab-min's counts stay below). The dequeued packet's
+  cell count is registered in the cycle after the request (stage 1); in the response cycle one
+  subtractor forms the decremented queue's count (and one its port's), which the output shows
+  for that queue, and each count's one adder adds its operand (the enqueue's cells, the
+  decrement's negative or their difference, 15-bit two's complement formed once for all
+  counts) into its register at the cycle's end, so no RAM output reaches a counter's adder in
+  one cycle. The outputs are the occupancy inputs of the buffer manager's admission and the
+  observability unit's watermarks (top-level net ``q_cells``); the scheduler does not take
+  them (it takes ``o_q_pkts``).
+* **Admission with a saturated occupancy.** Of the buffer manager's tests (its chapter,
+  "Enqueue stage and admission"), the reserve and the port limit are at most 32,767 cells
+  less the frame's at least one, so a saturated occupancy fails them as the exact one does.
+  The dynamic threshold (alpha x shared free cells) stays below 32,767 for alpha up to 2
+  (shared free cells at most the buffer's 16,384 less one in use), so the decision is the
+  same; for alpha 4 and 8 it reaches 65,532 and 131,064 cells, above the saturated value
+  (Known limitations).
 * **Events.** ``o_evt_enq`` one cycle after each enqueue, ``o_evt_deq`` with each dequeue
   response; ``idx`` = global queue id, ``bytes`` = frame length.
 * **Protocol.** A dequeue request is only legal for a queue with a packet not yet requested
@@ -162,7 +175,8 @@ Interfaces
    * - ``o_q_cells``, ``o_port_cells``
      - out
      - ``cell_cnt_t [total_queues]``, ``cell_cnt_t [all_ports]``
-     - cells per global queue and per port (Occupancy above), registers
+     - cells per global queue and per port, saturated at 32,767 (Occupancy above), registers
+       less the decrement of the cycle
    * - ``o_deq_hold``
      - out
      - 1
@@ -239,8 +253,13 @@ after the head with the forwarding of the link RAM data of the previous cycle in
 RAM's read address and the refill's address register; the refill data (one-port bank output,
 an 8-to-1 bank select, the forwarding select) into the response register of a dequeue that
 follows a dequeue of its queue in the cycle before; per queue, a 15-bit increment or
-decrement of the packet count and one 15-bit add of the cell count; the decremented queue's
-count (a 72-to-1 select and a 15-bit add from registers) onto ``o_q_cells``.
+decrement of the packet count and one 15-bit add of the cell count's low bits (its 7 upper
+bits are the register, one more or one less, both formed from the register, selected by the
+add's carry and the operand's sign, so the 22-bit count has the 15-bit add's carry path);
+the decremented queue's count (a 72-to-1 select and a 15-bit subtract from registers) onto
+``o_q_cells``, whose saturation is decided from the upper bits and an 8-bit compare of the
+low bits with the decrement (a packet has at most 144 cells), which settle before the
+subtract, so it adds no level after the subtract.
 
 RAMs
 ----
@@ -288,7 +307,7 @@ four entries to a word through the write mask, they fill 56 of the 64 bits. The 
 is on the deepest one-port shape, whose 39-bit words seven tiles wide hold the 267-bit
 descriptor in 273 bits.
 
-The per-queue state (72 x 73 bits on Edge-switch) is in flops: an enqueue and a dequeue touch
+The per-queue state (72 x 80 bits on Edge-switch, the cell count 22 of them) is in flops: an enqueue and a dequeue touch
 two queues in one cycle and a dequeue of the same queue may follow in the next.
 
 Hazards and how they are resolved
@@ -335,7 +354,7 @@ error is served, three after a ``TBL_QM_PD`` read.
    * - ``TBL_QM_QUEUE``
      - global queue id
      - ``qm_ta_queue_t``: bits 13:0 head, 27:14 descriptor after the head, 41:28 tail, 56:42
-       packets, 71:57 cells. Pointers are meaningful where the packet count covers them (head
+       packets, 71:57 cells (``o_q_cells``: saturated at 32,767). Pointers are meaningful where the packet count covers them (head
        and tail from 1, the descriptor after the head from 2). Served at once from the flops.
    * - ``TBL_QM_PD``
      - descriptor
@@ -361,9 +380,11 @@ Assertions
 
 Fixed dequeue latency; no dequeue of an empty queue; no dequeue in the cycle after a hold;
 enqueue and dequeue ports and queues in range; no enqueue or dequeue before the init sweep; an
-enqueue has a free descriptor, has cells; free count within the pool; per queue packets within
-the pool, cell counts that do not wrap and do not give back more than they hold, and an empty
-queue holds no cells; the head of a dequeued queue in exactly one place, none for a bypass; no
+enqueue has a free descriptor, has cells, at most the largest frame's (so has a decrement);
+free count within the pool; per queue packets within the pool; per queue and per port the
+next cell count equal to the exact sum and within ``qm_cells_max``, no decrement of more
+cells than held, each output the count less the cycle's decrement saturated at 32,767; an
+empty queue holds no cells; the head of a dequeued queue in exactly one place, none for a bypass; no
 two head-store writes of one queue in a cycle; at most one access per descriptor RAM bank and
 cycle, the write buffer within ``WB_D`` entries, no write past an older one to its bank; the
 free-list FIFO's own assertions; table responses two (queue) and three (descriptor) cycles
@@ -374,10 +395,11 @@ descriptor.
 Known limitations
 -----------------
 
-* A queue's cell count (``CELL_W`` + 1 bits) wraps past 32,767 cells; on Edge-switch
-  (16,384 cells) that takes more than two copies of each buffered frame in one queue, which
-  only a replication list naming one port several times, together with the mirror and CPU
-  copies to that queue, can make. Asserted, not prevented.
+* Edge-switch, alpha 4 or 8 (``ALPHA`` 9 or 10): the buffer manager takes the saturated
+  occupancy (32,767 at most) while the dynamic threshold reaches 131,064 cells, so with a
+  queue's exact count at or above a threshold above 32,767 (multicast copies in one queue)
+  a frame is admitted that the exact count would drop. Reserve, port limit and alpha up to
+  2 decide as with the exact count; Lab-min never saturates.
 * ``TBL_QM_PD`` and the write buffer depend on the scheduler honouring ``o_deq_hold``
   (asserted); a scheduler that dequeues regardless keeps a descriptor read waiting and can
   overflow the write buffer.

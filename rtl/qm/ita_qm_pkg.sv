@@ -34,6 +34,25 @@ package ita_qm_pkg;
   function automatic int unsigned qm_desc_banks(cfg_t c);
     return (c.NPDS > 2 * QM_BANK_MAX_D) ? (c.NPDS / QM_BANK_MAX_D) : 2;
   endfunction
+
+  // Cells of the largest frame: no packet has more (the buffer manager writes at most
+  // CFG.MAX_FRAME_B bytes per frame).
+  function automatic int unsigned qm_frame_cells(cfg_t c);
+    return (c.MAX_FRAME_B + CELL_B - 1) / CELL_B;
+  endfunction
+
+  // Largest cell count of one queue, and of all queues of one port: every descriptor of the
+  // pool in it, and the QM_DEQ_LAT packets dequeued whose cells are not yet subtracted, each
+  // of the largest frame. Copies of a multicast frame count its cells once each, so this
+  // exceeds the buffer (Edge-switch 2,359,584 against 16,384 cells).
+  function automatic int unsigned qm_cells_max(cfg_t c);
+    return (c.NPDS + QM_DEQ_LAT) * qm_frame_cells(c);
+  endfunction
+
+  // Bits of a count from 0 to qm_cells_max (Edge-switch 22, Lab-min 14).
+  function automatic int unsigned qm_cells_w(cfg_t c);
+    return $clog2(qm_cells_max(c) + 1);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Table TBL_QM_QUEUE (index = global queue id), read only. Pointers are valid where the
@@ -42,7 +61,7 @@ package ita_qm_pkg;
   //   bits 27:14  descriptor after the head
   //   bits 41:28  tail descriptor
   //   bits 56:42  packets in the queue
-  //   bits 71:57  cells of those packets
+  //   bits 71:57  cells of those packets, saturated at the field's maximum
   //   bits 127:72 reserved, zero
   typedef struct packed {
     logic [TA_DATA_W-72-1:0] rsvd;

@@ -12,7 +12,7 @@
 //   3 or more: head moves on, the new packet is the tail.
 // Cells are added at the enqueue; a dequeued packet's cells (i_dec, two cycles after the
 // dequeue, from a register) are subtracted from the outputs in that cycle and from the count
-// registers at its end.
+// registers at its end. Counts are exact (qm_cells_w bits); the outputs saturate at 32,767.
 // Latency: state updated at the end of the cycle of the request; o_q_pkts is registered;
 // o_q_cells and o_port_cells are the count registers less the decrement of the cycle.
 // Handshakes: none; one enqueue and one dequeue per cycle, without ready.
@@ -62,24 +62,37 @@ module ita_qm_queues
   localparam int unsigned NPA = all_ports(CFG);
   localparam int unsigned QSW = qsel_w(CFG);  // queue bits of a global queue id
   localparam int unsigned PIW = $clog2(NPA);  // index bits of the port arrays
+  localparam int unsigned NC = TQ + NPA;  // cell counts: every queue, then every port
+  localparam int unsigned CW = qm_cells_w(CFG);  // bits of an exact cell count
+  localparam int unsigned OW = $bits(cell_cnt_t);  // bits of an output count and an operand
+  localparam int unsigned HW = (CW > OW) ? CW - OW : 0;  // count bits above OW (0: exact out)
+  localparam int unsigned FRAME_CELLS = qm_frame_cells(CFG);  // cells of the largest frame
+  localparam int unsigned CELLS_MAX = qm_cells_max(CFG);  // largest count
+  localparam int unsigned FCW = $clog2(FRAME_CELLS + 1);  // bits of a packet's cells
+  localparam cell_cnt_t SAT = '1;  // an output count at or above this shows this
 
-  if (!cfg_check(CFG) || (PDW > PD_W)) begin : g_cfg_error
+  // The operand of a count (enqueued cells less dequeued ones, each below 2^CELL_W) is a
+  // two's complement of OW bits; the count's bits above OW change by one at most; CW bits
+  // hold every count up to CELLS_MAX.
+  localparam bit CNT_OK = (OW == CELL_W + 1) && (FRAME_CELLS < (1 << CELL_W)) &&
+      (CW <= 31) && ((1 << CW) > CELLS_MAX);
+
+  if (!cfg_check(CFG) || (PDW > PD_W) || !CNT_OK) begin : g_cfg_error
     $error("ita_qm_queues: configuration not supported");
   end
 
   typedef logic [PDW-1:0] pdp_t;
+  typedef logic [CW-1:0] cnt_t;
 
   // Per-queue state, packed so that it is plainly flops.
   pdp_t      [ TQ-1:0] head_r;
   pdp_t      [ TQ-1:0] nhead_r;
   pdp_t      [ TQ-1:0] tail_r;
   pd_cnt_t   [ TQ-1:0] pkts_r;
-  cell_cnt_t [ TQ-1:0] cells_r;
   pdp_t      [ TQ-1:0] head_nxt_a;
   pdp_t      [ TQ-1:0] nhead_nxt_a;
   pdp_t      [ TQ-1:0] tail_nxt_a;
   pd_cnt_t   [ TQ-1:0] pkts_nxt_a;
-  cell_cnt_t [ TQ-1:0] cells_nxt_a;
   logic      [ TQ-1:0] head_we;  // the queue's head changes this cycle
   logic      [ TQ-1:0] nhead_we;  // ... its descriptor after the head
   logic      [ TQ-1:0] tail_we;  // ... its tail
@@ -89,13 +102,22 @@ module ita_qm_queues
   logic      [ TQ-1:0] n0;  // the queue holds no packet
   logic      [ TQ-1:0] n1;  // ... one packet
   logic      [ TQ-1:0] ge3;  // ... three or more
-  cell_cnt_t [NPA-1:0] pcells_r;
+  logic      [NPA-1:0] penq_hit;  // enqueue to one of the port's queues this cycle
+  logic      [NPA-1:0] pdec_hit;  // cells of a packet dequeued from one of them two cycles ago
   pdp_t                deq_nhead_sel;
+  cnt_t      [ NC-1:0] cnt_r;  // cells of each queue, then of each port
+  cnt_t      [ NC-1:0] cnt_nxt;
+  logic      [ NC-1:0] cnt_inc;  // the count takes the enqueue's cells this cycle
+  logic      [ NC-1:0] cnt_dec;  // ... gives back the decrement's cells this cycle
+  cell_cnt_t [ NC-1:0] cnt_sat;  // each count register, saturated at SAT
+  cnt_t      [ TQ-1:0] qcnt;
+  cnt_t      [NPA-1:0] pcnt;
   cell_cnt_t           enq_cells;
   cell_cnt_t           dec_neg;
   cell_cnt_t           cells_diff;
-  cell_cnt_t           cells_dec;
-  cell_cnt_t           pcells_dec;
+  cnt_t      [    1:0] dsel;  // the decremented queue's count, its port's count
+  cell_cnt_t [    1:0] dsub;  // ... less the decrement, low OW bits
+  logic      [    1:0] dexact;  // ... which is below SAT: dsub is the output
   logic      [PIW-1:0] dec_port;
   logic                pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
   qid_t                pend_q_r;
@@ -127,27 +149,23 @@ module ita_qm_queues
   end
 
   // Cell-count terms formed once: the enqueue's cells, the decrement's negative and their
-  // difference (operands of the per-queue adders), and the decremented queue's and port's
-  // counts as the outputs show them in the decrement's cycle.
+  // difference (operands of the per-count adders, OW-bit two's complement).
   assign enq_cells  = cell_cnt_t'(i_enq_ncells);
   assign dec_neg    = cell_cnt_t'(0) - cell_cnt_t'(i_dec_ncells);
   assign cells_diff = enq_cells + dec_neg;
-  assign cells_dec  = cells_r[i_dec_q[QIW-1:0]] + dec_neg;
-  assign pcells_dec = pcells_r[dec_port] + dec_neg;
   assign dec_port   = PIW'(i_dec_q >> QSW);
 
   for (genvar q = 0; q < TQ; q++) begin : g_q
-    logic      e;
-    logic      d;
-    logic      dec;
-    pd_cnt_t   n;
-    pdp_t      nh_eff;
-    pdp_t      head_nxt;
-    pdp_t      nhead_nxt;
-    pdp_t      tail_nxt;
-    pd_cnt_t   pkts_nxt;
-    cell_cnt_t cells_nxt;
-    logic      link_hit;  // the link RAM data of this cycle is this queue's
+    logic    e;
+    logic    d;
+    logic    dec;
+    pd_cnt_t n;
+    pdp_t    nh_eff;
+    pdp_t    head_nxt;
+    pdp_t    nhead_nxt;
+    pdp_t    tail_nxt;
+    pd_cnt_t pkts_nxt;
+    logic    link_hit;  // the link RAM data of this cycle is this queue's
 
     assign e        = i_enq_go && (i_enq_q == qid_t'(q));
     assign d        = i_deq_go && (i_deq_q == qid_t'(q));
@@ -188,10 +206,6 @@ module ita_qm_queues
       end
     end
 
-    // One adder per queue: the operand is the enqueue's cells, the decrement's negative or
-    // their difference, each formed once for all queues.
-    assign cells_nxt = cells_r[q] + ((e && dec) ? cells_diff : e ? enq_cells : dec ? dec_neg : '0);
-
     // The pointers change only with a request on the queue, the head's successor also when
     // the link RAM data for this queue arrives (nh_eff); otherwise each next value is the
     // register itself.
@@ -203,48 +217,102 @@ module ita_qm_queues
     assign nhead_nxt_a[q] = nhead_nxt;
     assign tail_nxt_a[q] = tail_nxt;
     assign pkts_nxt_a[q] = pkts_nxt;
-    assign cells_nxt_a[q] = cells_nxt;
 
     assign enq_hit[q] = e;
     assign deq_hit[q] = d;
     assign dec_hit[q] = dec;
 
     assign o_q_pkts[q] = pkts_r[q];
-    assign o_q_cells[q] = dec ? cells_dec : cells_r[q];
   end
 
-  // Cells per port: the same updates, summed over the port's queues (the global queue id's
-  // high bits are the port).
+  // The global queue id's high bits are the port.
   for (genvar p = 0; p < NPA; p++) begin : g_p
-    logic e;
-    logic dec;
+    assign penq_hit[p] = i_enq_go && (32'(i_enq_q >> QSW) == p);
+    assign pdec_hit[p] = i_dec_vld && (32'(i_dec_q >> QSW) == p);
+  end
 
-    assign e   = i_enq_go && (32'(i_enq_q >> QSW) == p);
-    assign dec = i_dec_vld && (32'(i_dec_q >> QSW) == p);
+  // ---------------------------------------------------------------------------------------
+  // Cell counts: one per queue and one per port (the sum over its queues), CW bits, exact
+  // ---------------------------------------------------------------------------------------
+  assign cnt_inc = {penq_hit, enq_hit};
+  assign cnt_dec = {pdec_hit, dec_hit};
+  assign qcnt = cnt_r[TQ-1:0];
+  assign pcnt = cnt_r[NC-1:TQ];
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        pcells_r[p] <= '0;
-      end else if (e || dec) begin
-        pcells_r[p] <= pcells_r[p] + ((e && dec) ? cells_diff : e ? enq_cells : dec_neg);
-      end
+  // One adder per count on the low OW bits, as wide as the operand. The bits above change by
+  // the adder's carry less the operand's sign, so they are selected from the register, one
+  // more and one less (formed from the register in parallel) by those two bits: the count's
+  // width adds no carry path to the OW-bit add.
+  for (genvar k = 0; k < NC; k++) begin : g_cnt
+    cell_cnt_t op;
+
+    assign op = (cnt_inc[k] && cnt_dec[k]) ? cells_diff : cnt_inc[k] ? enq_cells :
+        cnt_dec[k] ? dec_neg : '0;
+
+    if (HW == 0) begin : g_narrow
+      // A count of CW <= OW bits: the sum taken modulo 2^CW (it never reaches 2^CW).
+      assign cnt_nxt[k] = CW'(cell_cnt_t'(cnt_r[k]) + op);
+      assign cnt_sat[k] = cell_cnt_t'(cnt_r[k]);
+    end else begin : g_wide
+      logic [  OW:0] lo_sum;
+      logic [HW-1:0] hi;
+      logic [HW-1:0] hi_up;
+      logic [HW-1:0] hi_dn;
+      logic [HW-1:0] hi_nxt;
+
+      assign lo_sum = {1'b0, cnt_r[k][OW-1:0]} + {1'b0, op};
+      assign hi = cnt_r[k][CW-1:OW];
+      assign hi_up = hi + 1'b1;
+      assign hi_dn = hi - 1'b1;
+
+      // Carry out and a positive operand: one more; no carry and a negative one: one less.
+      assign hi_nxt = (lo_sum[OW] && !op[OW-1]) ? hi_up : (!lo_sum[OW] && op[OW-1]) ? hi_dn : hi;
+
+      assign cnt_nxt[k] = {hi_nxt, lo_sum[OW-1:0]};
+      assign cnt_sat[k] = (hi != '0) ? SAT : cnt_r[k][OW-1:0];
     end
+  end
 
-    assign o_port_cells[p] = dec ? pcells_dec : pcells_r[p];
+  // The decremented queue's and port's counts as the outputs show them in the decrement's
+  // cycle: one subtractor each on the low OW bits. The count less the decrement d is below
+  // SAT when the bits above OW are 0, or 1 with the low bits below d; d is below 2^FCW, so
+  // that compare takes FCW bits and settles before the subtractor: the saturation adds no
+  // level after the subtractor but the output select it already had.
+  assign dsel[0] = qcnt[i_dec_q[QIW-1:0]];
+  assign dsel[1] = pcnt[dec_port];
 
-    a_port_cells_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        e |-> (33'(pcells_r[p]) + 33'(i_enq_ncells) < 33'(1) << (CELL_W + 1)))
-    else $error("ita_qm_queues: cell count of port %0d wraps", p);
+  for (genvar j = 0; j < 2; j++) begin : g_dsub
+    assign dsub[j] = cell_cnt_t'(dsel[j]) - cell_cnt_t'(i_dec_ncells);
+
+    if (HW == 0) begin : g_narrow
+      assign dexact[j] = 1'b1;
+    end else begin : g_wide
+      logic [HW-1:0] hi;
+      logic [OW-1:0] lo;
+
+      assign hi = dsel[j][CW-1:OW];
+      assign lo = dsel[j][OW-1:0];
+      assign dexact[j] = (hi == '0) || ((hi == HW'(1)) && (lo[OW-1:FCW] == '0) &&
+          (lo[FCW-1:0] < i_dec_ncells[FCW-1:0]));
+    end
+  end
+
+  // A decremented count that does not fall below SAT shows SAT, as its register does.
+  for (genvar q = 0; q < TQ; q++) begin : g_q_out
+    assign o_q_cells[q] = (dec_hit[q] && dexact[0]) ? dsub[0] : cnt_sat[q];
+  end
+
+  for (genvar p = 0; p < NPA; p++) begin : g_p_out
+    assign o_port_cells[p] = (pdec_hit[p] && dexact[1]) ? dsub[1] : cnt_sat[TQ+p];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pkts_r  <= '0;
-      cells_r <= '0;
+      pkts_r <= '0;
+      cnt_r  <= '0;
     end else begin
-      pkts_r  <= pkts_nxt_a;
-      cells_r <= cells_nxt_a;
+      pkts_r <= pkts_nxt_a;
+      cnt_r  <= cnt_nxt;
     end
   end
 
@@ -292,12 +360,6 @@ module ita_qm_queues
     a_pkts_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pkts_r[q]) <= CFG.NPDS)
     else $error("ita_qm_queues: queue %0d holds more packets than descriptors", q);
-    // Copies of one multicast frame in one queue count its cells once each, so a queue may
-    // hold more cells than the buffer; the count must not wrap.
-    a_cells_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        enq_hit[q] |-> (33'(cells_r[q]) + 33'(i_enq_ncells) < 33'(1) << (CELL_W + 1)))
-    else $error("ita_qm_queues: cell count of queue %0d wraps", q);
     // An empty queue holds no cells once its last dequeue has been counted (two cycles).
     a_cells_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (pkts_r[q] == '0) && !$past(
@@ -306,10 +368,50 @@ module ita_qm_queues
         deq_hit[q], 2
     ) |-> (o_q_cells[q] == '0))
     else $error("ita_qm_queues: empty queue %0d holds cells", q);
+  end
+
+  // A packet has at most the largest frame's cells: the counts' width and the outputs'
+  // saturation compare rest on it.
+  a_enq_ncells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_go |-> (32'(i_enq_ncells) <= FRAME_CELLS))
+  else $error("ita_qm_queues: enqueue of %0d cells, more than the largest frame", i_enq_ncells);
+  a_dec_ncells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_vld |-> (32'(i_dec_ncells) <= FRAME_CELLS))
+  else $error("ita_qm_queues: decrement of %0d cells, more than the largest frame", i_dec_ncells);
+
+  // Every count (queues, then ports): the next value is the exact sum, within CELLS_MAX
+  // (copies of a multicast frame count its cells once each, so a count may exceed the
+  // buffer), and never below zero; each output is the count less the cycle's decrement,
+  // saturated at SAT.
+  for (genvar k = 0; k < NC; k++) begin : g_cnt_assert
+    logic      [33:0] exact_nxt;  // a value below zero reads far above CELLS_MAX
+    logic      [32:0] now;
+    cell_cnt_t        out;
+
+    if (k < TQ) begin : g_q
+      assign out = o_q_cells[k];
+    end else begin : g_p
+      assign out = o_port_cells[k-TQ];
+    end
+
+    assign exact_nxt = 34'(cnt_r[k]) + (cnt_inc[k] ? 34'(i_enq_ncells) : 34'(0)) -
+        (cnt_dec[k] ? 34'(i_dec_ncells) : 34'(0));
+    assign now = 33'(cnt_r[k]) - (cnt_dec[k] ? 33'(i_dec_ncells) : 33'(0));
+
     a_dec_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dec_hit[q] |-> (cells_r[q] >= cell_cnt_t'(i_dec_ncells)))
-    else $error("ita_qm_queues: queue %0d gives back more cells than it holds", q);
+        cnt_dec[k] |-> (33'(cnt_r[k]) >= 33'(i_dec_ncells)))
+    else $error("ita_qm_queues: cell count %0d gives back more cells than it holds", k);
+    a_cnt_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (exact_nxt <= 34'(CELLS_MAX)) && (34'(cnt_nxt[k]) == exact_nxt))
+    else $error("ita_qm_queues: cell count %0d (queues, then ports) leaves its range", k);
+    a_cnt_out_sat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out == ((now >= 33'(SAT)) ? SAT : cell_cnt_t'(now)))
+    else $error("ita_qm_queues: output of cell count %0d is not the count saturated", k);
   end
 
 endmodule : ita_qm_queues
