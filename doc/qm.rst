@@ -96,22 +96,18 @@ Function
   cells of an enqueue added in the cycle after it, the cells of a dequeued packet subtracted
   two cycles after the request (the response cycle). ``o_port_cells[p]`` is the same sum over
   all queues of port p (CPU port last). A copy of a multicast frame counts the frame's cells
-  in its own queue, and a replication list may name one queue many times, so one queue's
-  count and a port's reach ``qm_cells_max(CFG)`` = (NPDS + ``QM_DEQ_LAT``) x the cells of the
-  largest frame (every descriptor, and the two dequeued packets not yet subtracted, holding
-  the largest frame): Edge-switch 16,386 x 144 = 2,359,584, Lab-min 258 x 32 = 8,256. Each
-  count register has ``qm_cells_w(CFG)`` bits (Edge-switch 22, Lab-min 14; ``ita_qm_pkg``,
-  checked at elaboration) and is exact at every reachable value. The outputs are
-  ``cell_cnt_t`` (15 bits): each shows its count, less the decrement of the cycle,
-  saturated at 32,767 (Edge-switch only; Lab-min's counts stay below). The dequeued packet's
-  cell count is registered in the cycle after the request (stage 1); in the response cycle one
-  subtractor forms the decremented queue's count (and one its port's), which the output shows
-  for that queue, and each count's one adder adds its operand (the enqueue's cells, the
-  decrement's negative or their difference, 15-bit two's complement formed once for all
-  counts) into its register at the cycle's end, so no RAM output reaches a counter's adder in
-  one cycle. The outputs are the occupancy inputs of the buffer manager's admission and the
-  observability unit's watermarks (top-level net ``q_cells``); the scheduler does not take
-  them (it takes ``o_q_pkts``).
+  in its own queue, so a count reaches ``qm_cells_max(CFG)`` = (NPDS + ``QM_DEQ_LAT``) x the
+  largest frame's cells (Edge-switch 2,359,584, Lab-min 8,256), far above the buffer. Each
+  count register has ``qm_cells_w(CFG)`` bits (Edge-switch 22, Lab-min 14; checked at
+  elaboration) and is exact at every reachable value. Each output (``cell_cnt_t``, 15 bits)
+  is its count less the decrement of the cycle, saturated at 32,767 (reached on Edge-switch
+  only). In the response cycle one subtractor forms the decremented queue's count (and one its
+  port's) from the dequeued packet's cell count, registered in stage 1; each count's one adder
+  adds its operand (the enqueue's cells, the decrement's negative or their difference, formed
+  once for all counts) into its register at the cycle's end, so no RAM output reaches a
+  counter's adder in one cycle. The outputs are the occupancy of the buffer manager's
+  admission and of the observability unit's watermarks (top-level net ``q_cells``); the
+  scheduler takes ``o_q_pkts`` only.
 * **Admission with a saturated occupancy.** Of the buffer manager's tests (its chapter,
   "Enqueue stage and admission"), the reserve and the port limit are at most 32,767 cells
   less the frame's at least one, so a saturated occupancy fails them as the exact one does.
@@ -307,8 +303,9 @@ four entries to a word through the write mask, they fill 56 of the 64 bits. The 
 is on the deepest one-port shape, whose 39-bit words seven tiles wide hold the 267-bit
 descriptor in 273 bits.
 
-The per-queue state (72 x 80 bits on Edge-switch, the cell count 22 of them) is in flops: an enqueue and a dequeue touch
-two queues in one cycle and a dequeue of the same queue may follow in the next.
+The per-queue state (72 x 80 bits on Edge-switch, the cell count 22 of them) is in flops: an
+enqueue and a dequeue touch two queues in one cycle and a dequeue of the same queue may follow
+in the next.
 
 Hazards and how they are resolved
 ---------------------------------
@@ -354,8 +351,9 @@ error is served, three after a ``TBL_QM_PD`` read.
    * - ``TBL_QM_QUEUE``
      - global queue id
      - ``qm_ta_queue_t``: bits 13:0 head, 27:14 descriptor after the head, 41:28 tail, 56:42
-       packets, 71:57 cells (``o_q_cells``: saturated at 32,767). Pointers are meaningful where the packet count covers them (head
-       and tail from 1, the descriptor after the head from 2). Served at once from the flops.
+       packets, 71:57 cells (``o_q_cells``, saturated at 32,767). Pointers are meaningful
+       where the packet count covers them (head and tail from 1, the descriptor after the
+       head from 2). Served at once from the flops.
    * - ``TBL_QM_PD``
      - descriptor
      - ``qm_ta_pd_t``: bits 13:0 next descriptor (not meaningful for a tail), 27:14 first
@@ -380,17 +378,16 @@ Assertions
 
 Fixed dequeue latency; no dequeue of an empty queue; no dequeue in the cycle after a hold;
 enqueue and dequeue ports and queues in range; no enqueue or dequeue before the init sweep; an
-enqueue has a free descriptor, has cells, at most the largest frame's (so has a decrement);
-free count within the pool; per queue packets within the pool; per queue and per port the
-next cell count equal to the exact sum and within ``qm_cells_max``, no decrement of more
-cells than held, each output the count less the cycle's decrement saturated at 32,767; an
-empty queue holds no cells; the head of a dequeued queue in exactly one place, none for a bypass; no
+enqueue has a free descriptor, has cells, and at most the largest frame's, as has each
+decrement; free count within the pool; per queue packets within the pool; per queue and per port
+the next cell count equal to the exact sum and within ``qm_cells_max``, no decrement of more
+cells than held, each output the count less the cycle's decrement saturated at 32,767; an empty
+queue holds no cells; the head of a dequeued queue in exactly one place, none for a bypass; no
 two head-store writes of one queue in a cycle; at most one access per descriptor RAM bank and
 cycle, the write buffer within ``WB_D`` entries, no write past an older one to its bank; the
-free-list FIFO's own assertions; table responses two (queue) and three (descriptor) cycles
-after service. Simulation only (a shadow allocated bit per descriptor, under ``ifndef
-SYNTHESIS``): no descriptor allocated twice, none freed twice, no dequeue of a free
-descriptor.
+free-list FIFO's own assertions; table responses two (queue) and three (descriptor) cycles after
+service. Simulation only (a shadow allocated bit per descriptor, under ``ifndef SYNTHESIS``): no
+descriptor allocated twice, none freed twice, no dequeue of a free descriptor.
 
 Known limitations
 -----------------
@@ -413,6 +410,14 @@ Known limitations
 
 Verification status
 -------------------
+
+This revision (exact cell counts, saturated outputs): ``make lint`` and ``make elab`` clean;
+``make test TB=bmqm CFG=lab`` 15 of 16 runs pass, ``reserve`` fails as listed in the known
+failures; ``CFG=edge`` 16 of 16 pass; top-level Lab-min runs counters, obs_exact,
+buffer_exhaust, mc_random, slow_port and table_range pass. No run of the suite takes a count
+above 32,767, so the assertions check the wide counts and the saturation only below it. Not
+run: the Edge-switch top level, synthesis and timing of this revision; the paths above and
+its area are read from the RTL's structure, not measured.
 
 This revision (head store, banked one-port descriptor RAM with its write buffer, registered
 link writes, cells subtracted from registers): ``make lint`` clean; ``make test TB=bmqm

@@ -5,9 +5,10 @@
 // packets and cells; the head's packet in a head store (ita_qm_head), refilled from the
 // banked one-port descriptor RAM (ita_qm_desc) off the dequeue path. One enqueue and one
 // dequeue per cycle, forwarded when both hit one queue, an empty queue included. Each
-// descriptor gets the enqueue timestamp i_ts. Exports cells per queue and per port. Serves
-// TBL_QM_QUEUE and TBL_QM_PD; o_deq_hold asks for a cycle without a dequeue (a waiting
-// descriptor read, once per access; the descriptor RAM's write buffer at its threshold).
+// descriptor gets the enqueue timestamp i_ts. Exports cells per queue and per port (exact
+// counts, outputs saturated at 32,767). Serves TBL_QM_QUEUE and TBL_QM_PD; o_deq_hold asks
+// for a cycle without a dequeue (a waiting descriptor read, once per access; the descriptor
+// RAM's write buffer at its threshold).
 // Latency: dequeue request to o_deq_rsp QM_DEQ_LAT = 2 cycles; an enqueue in cycle c shows
 // in o_q_pkts, o_q_cells, o_port_cells and o_pd_free in c+1 and can be dequeued in c; a
 // dequeue's cells leave o_q_cells in c+2; o_evt_enq in c+1, o_evt_deq with the response;

@@ -75,7 +75,7 @@ module ita_qm_queues
   // two's complement of OW bits; the count's bits above OW change by one at most; CW bits
   // hold every count up to CELLS_MAX.
   localparam bit CNT_OK = (OW == CELL_W + 1) && (FRAME_CELLS < (1 << CELL_W)) &&
-      (CW <= 31) && ((1 << CW) > CELLS_MAX);
+      (CW <= 32) && ((64'(1) << CW) > 64'(CELLS_MAX));
 
   if (!cfg_check(CFG) || (PDW > PD_W) || !CNT_OK) begin : g_cfg_error
     $error("ita_qm_queues: configuration not supported");
@@ -117,7 +117,7 @@ module ita_qm_queues
   cell_cnt_t           cells_diff;
   cnt_t      [    1:0] dsel;  // the decremented queue's count, its port's count
   cell_cnt_t [    1:0] dsub;  // ... less the decrement, low OW bits
-  logic      [    1:0] dexact;  // ... which is below SAT: dsub is the output
+  logic      [    1:0] dexact;  // ... which is at most SAT: dsub is the output
   logic      [PIW-1:0] dec_port;
   logic                pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
   qid_t                pend_q_r;
@@ -274,7 +274,7 @@ module ita_qm_queues
   end
 
   // The decremented queue's and port's counts as the outputs show them in the decrement's
-  // cycle: one subtractor each on the low OW bits. The count less the decrement d is below
+  // cycle: one subtractor each on the low OW bits. The count less the decrement d is at most
   // SAT when the bits above OW are 0, or 1 with the low bits below d; d is below 2^FCW, so
   // that compare takes FCW bits and settles before the subtractor: the saturation adds no
   // level after the subtractor but the output select it already had.
