@@ -533,7 +533,8 @@ Yosys reads the RTL with ``--ignore-assertions``):
 
 * ``ita_ing_wr``: no row, status or event write into a full FIFO; commit and rewind never
   together; a commit always with its status entry; a committed length between 60 and the
-  frame's maximum; every frame starts at lane 0.
+  frame's maximum; a frame not discarded that ends on a header beat counted as a runt of 0
+  bytes; every frame starts at lane 0.
 * ``ita_ing_port``: the effective maximum within 60 .. ``CFG.MAX_FRAME_B``, and its minus-one
   copy in step.
 * ``ita_ing_inj``: no overflow drop and no lost event on the inject port; tvalid held until
@@ -585,6 +586,10 @@ Run on this RTL:
   frames with valid and invalid headers, port resets and core resets under traffic, checking
   every frame byte for byte with its metadata and the drop counts; its figures are not quoted
   here, as no make target measures them.
+
+* On the RTL in which a header beat ends an inject frame (a runt of 0 bytes): ``make test
+  TB=ing`` in both configurations, 22 of 22 runs pass; no run of that bench sends an inject
+  frame that ends on the header's second beat.
 
 Not run: synthesis and timing at 625 MHz (the paths named in "Timing" below are estimates);
 coverage.
