@@ -36,8 +36,8 @@ module ita_bm
     // Queue manager: enqueue, free descriptors, occupancy
     output enq_req_t                             o_enq,
     input  pd_cnt_t                              i_pd_free,
-    input  cell_cnt_t    [total_queues(CFG)-1:0] i_q_cells,
-    input  cell_cnt_t    [   all_ports(CFG)-1:0] i_port_cells,
+    input  adm_cells_t   [total_queues(CFG)-1:0] i_q_cells,
+    input  adm_cells_t   [   all_ports(CFG)-1:0] i_port_cells,
     // Used cells of the buffer (watermarks)
     output cell_cnt_t                            o_buf_used,
     // Multicast replicator: frames, copy requests, results

@@ -36,8 +36,8 @@ module ita_bm_enq
     output mc_copy_res_t                              o_m_res,
     // Admission state and configuration
     input  pd_cnt_t                                   i_pd_free,
-    input  cell_cnt_t    [total_queues(CFG)-1:0]      i_q_cells,
-    input  cell_cnt_t    [   all_ports(CFG)-1:0]      i_port_cells,
+    input  adm_cells_t   [total_queues(CFG)-1:0]      i_q_cells,
+    input  adm_cells_t   [   all_ports(CFG)-1:0]      i_port_cells,
     input  cell_cnt_t                                 i_free_cells,
     input  logic         [total_queues(CFG)-1:0][3:0] i_alpha,
     input  cell_cnt_t    [total_queues(CFG)-1:0]      i_reserve,
@@ -71,11 +71,14 @@ module ita_bm_enq
   localparam int unsigned QW = $clog2(CFG.NQUEUES);
   localparam int unsigned QIW = $clog2(TQ);
   localparam int unsigned PIW = $clog2(NPA);
-  localparam int unsigned OW = CELL_W + 2;  // occupancy plus a forwarded enqueue
+  localparam int unsigned OW = $bits(adm_cells_t) + 1;  // occupancy plus forwarded enqueues
   localparam int unsigned TW = CELL_W + 4;  // shared free cells times 8
 
   if (!cfg_check(CFG) || (QIW > QID_W)) begin : g_cfg_error
     $error("ita_bm_enq: configuration not supported");
+  end
+  if (TW > OW) begin : g_width_error
+    $error("ita_bm_enq: the threshold is wider than the occupancy it is compared with");
   end
 
   // A request in a stage.
@@ -285,8 +288,14 @@ module ita_bm_enq
   assign occ_e = occ_b_r + ((same_q_r && enq_r.vld) ? OW'(enq_r.pkt.ncells) : '0);
   assign pocc_e = pocc_b_r + ((same_p_r && enq_r.vld) ? OW'(enq_r.pkt.ncells) : '0);
 
+  // QM gives each occupancy saturated at qm_adm_sat (above every reserve, port limit and
+  // threshold; a_thr_range): a saturated one, plus the cells forwarded here, fails each test
+  // below as the exact one does, and a smaller one is exact. OW bits hold it plus two frames.
+  // Reserve less the frame's cells: at most 32,767, below the saturation.
   assign rsv_ok = rn_ok_r && (occ_e <= OW'(rn_r));
-  assign dyn_ok = dyn_off_r || (dyn_on_r && (TW'(occ_e) < thr_r));
+  // Threshold: at most 8 x the buffer's cells, below the saturation; compared in OW bits.
+  assign dyn_ok = dyn_off_r || (dyn_on_r && (occ_e < OW'(thr_r)));
+  // Port limit less the frame's cells: at most 32,767, below the saturation.
   assign port_ok = !pl_en_r || (pl_ok_r && (pocc_e <= OW'(pl_r)));
   // The enqueue in o_enq is not yet in QM's free count.
   assign pd_ok = (i_pd_free > pd_cnt_t'(enq_r.vld));
@@ -422,6 +431,11 @@ module ita_bm_enq
   a_enq_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> (s2_r.pkt.ncells != '0))
   else $error("ita_bm_enq: enqueue of a frame without cells");
+  // The threshold stays within 8 x the buffer's cells, below the occupancy's saturation.
+  a_thr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_r.vld && dyn_on |-> (32'(thr) <= (CFG.NCELLS << 32'(BM_ALPHA_MAX - BM_ALPHA_ONE))))
+  else $error("ita_bm_enq: threshold %0d above 8 x the buffer's cells", thr);
   a_pd_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq.vld |-> (i_pd_free != '0))
   else $error("ita_bm_enq: enqueue issued with no free descriptor");

@@ -405,6 +405,11 @@ package ita_pkg;
   // OBS), used cells of the buffer (BM to OBS).
   typedef logic [CELL_W:0] cell_cnt_t;
 
+  // A count of buffer cells held by one queue or one port as the buffer manager's admission
+  // compares it (QM to BM): up to 16 x MAX_CELLS - 1, above the largest dynamic threshold
+  // (8 x the buffer's cells), saturated at the queue manager's qm_adm_sat of the configuration.
+  typedef logic [CELL_W+3:0] adm_cells_t;
+
   typedef struct packed {
     logic   vld;
     port_t  port;

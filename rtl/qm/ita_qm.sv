@@ -6,14 +6,14 @@
 // banked one-port descriptor RAM (ita_qm_desc) off the dequeue path. One enqueue and one
 // dequeue per cycle, forwarded when both hit one queue, an empty queue included. Each
 // descriptor gets the enqueue timestamp i_ts. Exports cells per queue and per port (exact
-// counts, outputs saturated at 32,767). Serves TBL_QM_QUEUE and TBL_QM_PD; o_deq_hold asks
-// for a cycle without a dequeue (a waiting descriptor read, once per access; the descriptor
-// RAM's write buffer at its threshold).
+// counts; outputs saturated at qm_adm_sat for the admission, per queue at 32,767 for the
+// watermarks). Serves TBL_QM_QUEUE and TBL_QM_PD; o_deq_hold asks for a cycle without a
+// dequeue (a waiting descriptor read, once per access; the write buffer at its threshold).
 // Latency: dequeue request to o_deq_rsp QM_DEQ_LAT = 2 cycles; an enqueue in cycle c shows
-// in o_q_pkts, o_q_cells, o_port_cells and o_pd_free in c+1 and can be dequeued in c; a
-// dequeue's cells leave o_q_cells in c+2; o_evt_enq in c+1, o_evt_deq with the response;
-// table responses 2 (TBL_QM_QUEUE) or 3 (TBL_QM_PD) cycles after service. Init sweep:
-// CFG.NPDS + 1 cycles after reset to o_init_done.
+// in o_q_pkts, the cell outputs and o_pd_free in c+1 and can be dequeued in c; a dequeue's
+// cells leave the cell outputs in c+2; o_evt_enq in c+1, o_evt_deq with the response; table
+// responses 2 (TBL_QM_QUEUE) or 3 (TBL_QM_PD) cycles after service. Init sweep: CFG.NPDS + 1
+// cycles after reset to o_init_done.
 // Handshakes: i_enq and i_deq without ready, one each per cycle. An enqueue only while
 // o_pd_free is not zero; a dequeue only for a queue that holds a packet not yet requested
 // (o_q_pkts, or the packet enqueued in the same cycle) and not in the cycle after o_deq_hold.
@@ -25,31 +25,33 @@ module ita_qm
 #(
     parameter cfg_t CFG = CFG_EDGE
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // Timestamp (core cycles)
-    input  ts_t                               i_ts,
+    input  ts_t                                i_ts,
     // Enqueue from the buffer manager
-    input  enq_req_t                          i_enq,
-    output pd_cnt_t                           o_pd_free,
+    input  enq_req_t                           i_enq,
+    output pd_cnt_t                            o_pd_free,
     // Dequeue from the scheduler, response to the editor
-    input  deq_req_t                          i_deq,
-    output deq_rsp_t                          o_deq_rsp,
+    input  deq_req_t                           i_deq,
+    output deq_rsp_t                           o_deq_rsp,
     // Queue status to the scheduler: packets enqueued and not yet requested
-    output pd_cnt_t   [total_queues(CFG)-1:0] o_q_pkts,
-    // Occupancy in cells per queue and per port (admission, watermarks)
-    output cell_cnt_t [total_queues(CFG)-1:0] o_q_cells,
-    output cell_cnt_t [   all_ports(CFG)-1:0] o_port_cells,
+    output pd_cnt_t    [total_queues(CFG)-1:0] o_q_pkts,
+    // Occupancy in cells per queue and per port for the admission (saturated at qm_adm_sat),
+    // per queue for the watermarks (saturated at 32,767)
+    output adm_cells_t [total_queues(CFG)-1:0] o_q_cells,
+    output adm_cells_t [   all_ports(CFG)-1:0] o_port_cells,
+    output cell_cnt_t  [total_queues(CFG)-1:0] o_q_cells_wm,
     // Dequeue hold to the scheduler: no dequeue request in the next cycle, please
-    output logic                              o_deq_hold,
+    output logic                               o_deq_hold,
     // Events
-    output cnt_evt_t                          o_evt_enq,
-    output cnt_evt_t                          o_evt_deq,
+    output cnt_evt_t                           o_evt_enq,
+    output cnt_evt_t                           o_evt_deq,
     // Table access
-    input  ta_req_t                           i_ta_req,
-    output ta_rsp_t                           o_ta_rsp,
+    input  ta_req_t                            i_ta_req,
+    output ta_rsp_t                            o_ta_rsp,
     // Init sweep done
-    output logic                              o_init_done
+    output logic                               o_init_done
 );
 
   localparam int unsigned TQ = total_queues(CFG);
@@ -224,6 +226,7 @@ module ita_qm
       .o_q_pkts    (o_q_pkts),
       .o_q_cells   (o_q_cells),
       .o_port_cells(o_port_cells),
+      .o_q_cells_wm(o_q_cells_wm),
       .i_ta_q      (ta_q),
       .o_ta_entry  (ta_queue)
   );

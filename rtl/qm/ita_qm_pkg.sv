@@ -53,6 +53,27 @@ package ita_qm_pkg;
   function automatic int unsigned qm_cells_w(cfg_t c);
     return $clog2(qm_cells_max(c) + 1);
   endfunction
+
+  // Largest operand that the buffer manager's admission compares with a queue's or a port's
+  // cell count: the dynamic threshold, alpha x shared free cells with alpha at most
+  // 2^(BM_ALPHA_MAX - BM_ALPHA_ONE) = 8 and the shared free cells at most the buffer's
+  // cells; a reserve or a port limit less a frame's cells, at most the largest cell_cnt_t
+  // (Edge-switch 131,072, Lab-min 32,767).
+  function automatic int unsigned qm_adm_ref_max(cfg_t c);
+    int unsigned thr_max;
+    int unsigned lim_max;
+    thr_max = c.NCELLS << 32'(ita_bm_pkg::BM_ALPHA_MAX - ita_bm_pkg::BM_ALPHA_ONE);
+    lim_max = (1 << $bits(cell_cnt_t)) - 1;
+    return (thr_max > lim_max) ? thr_max : lim_max;
+  endfunction
+
+  // Saturation of the cell counts given to the admission: all ones in the fewest bits that hold
+  // a value above qm_adm_ref_max (Edge-switch 262,143 = 2^18 - 1, Lab-min 65,535, above every
+  // Lab-min count). A count at or above it reads as it, which is above every operand, so each
+  // compare answers as with the exact count.
+  function automatic int unsigned qm_adm_sat(cfg_t c);
+    return (1 << $clog2(qm_adm_ref_max(c) + 2)) - 1;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Table TBL_QM_QUEUE (index = global queue id), read only. Pointers are valid where the

@@ -12,9 +12,11 @@
 //   3 or more: head moves on, the new packet is the tail.
 // Cells are added at the enqueue; a dequeued packet's cells (i_dec, two cycles after the
 // dequeue, from a register) are subtracted from the outputs in that cycle and from the count
-// registers at its end. Counts are exact (qm_cells_w bits); the outputs saturate at 32,767.
+// registers at its end. Counts are exact (qm_cells_w bits); the admission's outputs saturate
+// at qm_adm_sat (above every operand of the admission), the watermarks' at 32,767.
 // Latency: state updated at the end of the cycle of the request; o_q_pkts is registered;
-// o_q_cells and o_port_cells are the count registers less the decrement of the cycle.
+// o_q_cells, o_port_cells and o_q_cells_wm are the count registers less the decrement of the
+// cycle.
 // Handshakes: none; one enqueue and one dequeue per cycle, without ready.
 module ita_qm_queues
   import ita_cfg_pkg::*;
@@ -47,10 +49,12 @@ module ita_qm_queues
     input  logic                                 i_dec_vld,
     input  qid_t                                 i_dec_q,
     input  logic         [           CELL_W-1:0] i_dec_ncells,
-    // Status: packets per queue, cells per queue and per port
+    // Status: packets per queue; cells per queue and per port for the admission (saturated at
+    // qm_adm_sat), cells per queue for the watermarks and the table (saturated at 32,767)
     output pd_cnt_t      [total_queues(CFG)-1:0] o_q_pkts,
-    output cell_cnt_t    [total_queues(CFG)-1:0] o_q_cells,
-    output cell_cnt_t    [   all_ports(CFG)-1:0] o_port_cells,
+    output adm_cells_t   [total_queues(CFG)-1:0] o_q_cells,
+    output adm_cells_t   [   all_ports(CFG)-1:0] o_port_cells,
+    output cell_cnt_t    [total_queues(CFG)-1:0] o_q_cells_wm,
     // Table read
     input  qid_t                                 i_ta_q,
     output qm_ta_queue_t                         o_ta_entry
@@ -69,13 +73,25 @@ module ita_qm_queues
   localparam int unsigned FRAME_CELLS = qm_frame_cells(CFG);  // cells of the largest frame
   localparam int unsigned CELLS_MAX = qm_cells_max(CFG);  // largest count
   localparam int unsigned FCW = $clog2(FRAME_CELLS + 1);  // bits of a packet's cells
-  localparam cell_cnt_t SAT = '1;  // an output count at or above this shows this
+  localparam cell_cnt_t SAT = '1;  // a watermark output at or above this shows this
+  localparam int unsigned ADM_SAT = qm_adm_sat(CFG);  // an admission output at or above this
+  localparam int unsigned AW = $clog2(ADM_SAT + 1);  // bits of an admission output's value
+  localparam int unsigned DW = (CW > AW) ? CW : AW + 1;  // a count with zeros above CW
+  localparam int unsigned WHW = DW - OW;  // bits of a padded count above a watermark output
+  localparam int unsigned AHW = DW - AW;  // ... above an admission output
 
   // The operand of a count (enqueued cells less dequeued ones, each below 2^CELL_W) is a
   // two's complement of OW bits; the count's bits above OW change by one at most; CW bits
-  // hold every count up to CELLS_MAX.
+  // hold every count up to CELLS_MAX. The admission outputs' saturation is above every
+  // operand of the admission and its value fits adm_cells_t; their low OW bits are the
+  // watermark output's.
   localparam bit CNT_OK = (OW == CELL_W + 1) && (FRAME_CELLS < (1 << CELL_W)) &&
-      (CW <= 32) && ((64'(1) << CW) > 64'(CELLS_MAX));
+      (CW <= 32) && ((64'(1) << CW) > 64'(CELLS_MAX)) && (FCW <= OW) && (AW > OW) &&
+      (AW <= $bits(
+      adm_cells_t
+  )) && (ADM_SAT > qm_adm_ref_max(
+      CFG
+  ));
 
   if (!cfg_check(CFG) || (PDW > PD_W) || !CNT_OK) begin : g_cfg_error
     $error("ita_qm_queues: configuration not supported");
@@ -85,42 +101,46 @@ module ita_qm_queues
   typedef logic [CW-1:0] cnt_t;
 
   // Per-queue state, packed so that it is plainly flops.
-  pdp_t      [ TQ-1:0] head_r;
-  pdp_t      [ TQ-1:0] nhead_r;
-  pdp_t      [ TQ-1:0] tail_r;
-  pd_cnt_t   [ TQ-1:0] pkts_r;
-  pdp_t      [ TQ-1:0] head_nxt_a;
-  pdp_t      [ TQ-1:0] nhead_nxt_a;
-  pdp_t      [ TQ-1:0] tail_nxt_a;
-  pd_cnt_t   [ TQ-1:0] pkts_nxt_a;
-  logic      [ TQ-1:0] head_we;  // the queue's head changes this cycle
-  logic      [ TQ-1:0] nhead_we;  // ... its descriptor after the head
-  logic      [ TQ-1:0] tail_we;  // ... its tail
-  logic      [ TQ-1:0] enq_hit;  // enqueue to the queue this cycle
-  logic      [ TQ-1:0] deq_hit;  // dequeue from the queue this cycle
-  logic      [ TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue two cycles ago
-  logic      [ TQ-1:0] n0;  // the queue holds no packet
-  logic      [ TQ-1:0] n1;  // ... one packet
-  logic      [ TQ-1:0] ge3;  // ... three or more
-  logic      [NPA-1:0] penq_hit;  // enqueue to one of the port's queues this cycle
-  logic      [NPA-1:0] pdec_hit;  // cells of a packet dequeued from one of them two cycles ago
-  pdp_t                deq_nhead_sel;
-  cnt_t      [ NC-1:0] cnt_r;  // cells of each queue, then of each port
-  cnt_t      [ NC-1:0] cnt_nxt;
-  logic      [ NC-1:0] cnt_inc;  // the count takes the enqueue's cells this cycle
-  logic      [ NC-1:0] cnt_dec;  // ... gives back the decrement's cells this cycle
-  cell_cnt_t [ NC-1:0] cnt_sat;  // each count register, saturated at SAT
-  cnt_t      [ TQ-1:0] qcnt;
-  cnt_t      [NPA-1:0] pcnt;
-  cell_cnt_t           enq_cells;
-  cell_cnt_t           dec_neg;
-  cell_cnt_t           cells_diff;
-  cnt_t      [    1:0] dsel;  // the decremented queue's count, its port's count
-  cell_cnt_t [    1:0] dsub;  // ... less the decrement, low OW bits
-  logic      [    1:0] dexact;  // ... which is at most SAT: dsub is the output
-  logic      [PIW-1:0] dec_port;
-  logic                pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
-  qid_t                pend_q_r;
+  pdp_t [TQ-1:0] head_r;
+  pdp_t [TQ-1:0] nhead_r;
+  pdp_t [TQ-1:0] tail_r;
+  pd_cnt_t [TQ-1:0] pkts_r;
+  pdp_t [TQ-1:0] head_nxt_a;
+  pdp_t [TQ-1:0] nhead_nxt_a;
+  pdp_t [TQ-1:0] tail_nxt_a;
+  pd_cnt_t [TQ-1:0] pkts_nxt_a;
+  logic [TQ-1:0] head_we;  // the queue's head changes this cycle
+  logic [TQ-1:0] nhead_we;  // ... its descriptor after the head
+  logic [TQ-1:0] tail_we;  // ... its tail
+  logic [TQ-1:0] enq_hit;  // enqueue to the queue this cycle
+  logic [TQ-1:0] deq_hit;  // dequeue from the queue this cycle
+  logic [TQ-1:0] dec_hit;  // cells of a packet dequeued from the queue two cycles ago
+  logic [TQ-1:0] n0;  // the queue holds no packet
+  logic [TQ-1:0] n1;  // ... one packet
+  logic [TQ-1:0] ge3;  // ... three or more
+  logic [NPA-1:0] penq_hit;  // enqueue to one of the port's queues this cycle
+  logic [NPA-1:0] pdec_hit;  // cells of a packet dequeued from one of them two cycles ago
+  pdp_t deq_nhead_sel;
+  cnt_t [NC-1:0] cnt_r;  // cells of each queue, then of each port
+  cnt_t [NC-1:0] cnt_nxt;
+  logic [NC-1:0] cnt_inc;  // the count takes the enqueue's cells this cycle
+  logic [NC-1:0] cnt_dec;  // ... gives back the decrement's cells this cycle
+  adm_cells_t [NC-1:0] cnt_sat_adm;  // each count register, saturated at ADM_SAT
+  cell_cnt_t [TQ-1:0] cnt_sat_wm;  // each queue's count register, saturated at SAT
+  cnt_t [TQ-1:0] qcnt;
+  cnt_t [NPA-1:0] pcnt;
+  cell_cnt_t enq_cells;
+  cell_cnt_t dec_neg;
+  cell_cnt_t cells_diff;
+  cnt_t [1:0] dsel;  // the decremented queue's count, its port's count
+  logic [1:0][DW-1:0] dpad;  // ... with zeros above CW
+  adm_cells_t [1:0] dsub_adm;  // ... less the decrement, low AW bits
+  logic [1:0] dexact_adm;  // ... which is at most ADM_SAT: dsub_adm is the output
+  logic dexact_wm;  // the queue's count less it is at most SAT
+  logic [WHW-1:0] wm_hi;  // the queue's padded count above OW
+  logic [PIW-1:0] dec_port;
+  logic pend_r;  // the link RAM data of this cycle is the next of pend_q_r's head
+  qid_t pend_q_r;
 
   // The packet-count cases of each queue are decoded from its register, then selected by the
   // request's queue id (a one-bit select instead of a count select and a compare).
@@ -252,7 +272,6 @@ module ita_qm_queues
     if (HW == 0) begin : g_narrow
       // A count of CW <= OW bits: the sum taken modulo 2^CW (it never reaches 2^CW).
       assign cnt_nxt[k] = CW'(cell_cnt_t'(cnt_r[k]) + op);
-      assign cnt_sat[k] = cell_cnt_t'(cnt_r[k]);
     end else begin : g_wide
       logic [  OW:0] lo_sum;
       logic [HW-1:0] hi;
@@ -269,41 +288,65 @@ module ita_qm_queues
       assign hi_nxt = (lo_sum[OW] && !op[OW-1]) ? hi_up : (!lo_sum[OW] && op[OW-1]) ? hi_dn : hi;
 
       assign cnt_nxt[k] = {hi_nxt, lo_sum[OW-1:0]};
-      assign cnt_sat[k] = (hi != '0) ? SAT : cnt_r[k][OW-1:0];
+    end
+  end
+
+  // Each count register saturated for the outputs: at ADM_SAT (all ones in AW bits) for the
+  // admission, at SAT (all ones in OW bits) for the watermarks, from the bits above.
+  for (genvar k = 0; k < NC; k++) begin : g_sat
+    logic [DW-1:0] c;
+
+    assign c = DW'(cnt_r[k]);
+    assign cnt_sat_adm[k] = (c[DW-1:AW] != '0) ? adm_cells_t'(ADM_SAT) : adm_cells_t'(c[AW-1:0]);
+
+    if (k < TQ) begin : g_wm
+      assign cnt_sat_wm[k] = (c[DW-1:OW] != '0) ? SAT : c[OW-1:0];
     end
   end
 
   // The decremented queue's and port's counts as the outputs show them in the decrement's
-  // cycle: one subtractor each on the low OW bits. The count less the decrement d is at most
-  // SAT when the bits above OW are 0, or 1 with the low bits below d; d is below 2^FCW, so
-  // that compare takes FCW bits and settles before the subtractor: the saturation adds no
-  // level after the subtractor but the output select it already had.
+  // cycle. One subtractor each on the low OW bits gives the low bits of the outputs and a
+  // borrow; bits AW-1:OW of an admission output are the count's, or one less (formed from the
+  // selected register in parallel) on a borrow: one 2:1 select of those bits after the
+  // subtractor. The count less the decrement d is below 2^W (W = OW: the watermark output;
+  // W = AW: an admission output) when the count's bits above W are 0, or 1 with the bits
+  // below W less than d; d is below 2^FCW, so that compare takes FCW bits and settles before
+  // the subtractor: the saturation adds no level after the subtractor but the output select.
   assign dsel[0] = qcnt[i_dec_q[QIW-1:0]];
   assign dsel[1] = pcnt[dec_port];
 
   for (genvar j = 0; j < 2; j++) begin : g_dsub
-    assign dsub[j] = cell_cnt_t'(dsel[j]) - cell_cnt_t'(i_dec_ncells);
+    logic [   DW-1:0] d;
+    logic [     OW:0] lo_diff;  // {borrow, low OW bits of the difference}
+    logic [AW-OW-1:0] mid;
+    logic [AW-OW-1:0] mid_dn;
+    logic [  AHW-1:0] hi;
 
-    if (HW == 0) begin : g_narrow
-      assign dexact[j] = 1'b1;
-    end else begin : g_wide
-      logic [HW-1:0] hi;
-      logic [OW-1:0] lo;
-
-      assign hi = dsel[j][CW-1:OW];
-      assign lo = dsel[j][OW-1:0];
-      assign dexact[j] = (hi == '0) || ((hi == HW'(1)) && (lo[OW-1:FCW] == '0) &&
-          (lo[FCW-1:0] < i_dec_ncells[FCW-1:0]));
-    end
+    assign dpad[j] = DW'(dsel[j]);
+    assign d = dpad[j];
+    assign lo_diff = {1'b0, d[OW-1:0]} - {1'b0, cell_cnt_t'(i_dec_ncells)};
+    assign mid = d[AW-1:OW];
+    assign mid_dn = mid - 1'b1;
+    assign hi = d[DW-1:AW];
+    assign dsub_adm[j] = adm_cells_t'({lo_diff[OW] ? mid_dn : mid, lo_diff[OW-1:0]});
+    assign dexact_adm[j] = (hi == '0) || ((hi == AHW'(1)) && (d[AW-1:FCW] == '0) &&
+        (d[FCW-1:0] < i_dec_ncells[FCW-1:0]));
   end
 
-  // A decremented count that does not fall below SAT shows SAT, as its register does.
+  // The queue's watermark output takes the low OW bits of its admission output's difference.
+  assign wm_hi = dpad[0][DW-1:OW];
+  assign dexact_wm = (wm_hi == '0) || ((wm_hi == WHW'(1)) && (dpad[0][OW-1:FCW] == '0) &&
+      (dpad[0][FCW-1:0] < i_dec_ncells[FCW-1:0]));
+
+  // A decremented count that does not fall below the saturation shows it, as its register
+  // does.
   for (genvar q = 0; q < TQ; q++) begin : g_q_out
-    assign o_q_cells[q] = (dec_hit[q] && dexact[0]) ? dsub[0] : cnt_sat[q];
+    assign o_q_cells[q] = (dec_hit[q] && dexact_adm[0]) ? dsub_adm[0] : cnt_sat_adm[q];
+    assign o_q_cells_wm[q] = (dec_hit[q] && dexact_wm) ? dsub_adm[0][OW-1:0] : cnt_sat_wm[q];
   end
 
   for (genvar p = 0; p < NPA; p++) begin : g_p_out
-    assign o_port_cells[p] = (pdec_hit[p] && dexact[1]) ? dsub[1] : cnt_sat[TQ+p];
+    assign o_port_cells[p] = (pdec_hit[p] && dexact_adm[1]) ? dsub_adm[1] : cnt_sat_adm[TQ+p];
   end
 
   always_ff @(posedge i_clk) begin
@@ -336,7 +379,7 @@ module ita_qm_queues
     o_ta_entry.nhead = pd_ptr_t'(nhead_r[i_ta_q[QIW-1:0]]);
     o_ta_entry.tail  = pd_ptr_t'(tail_r[i_ta_q[QIW-1:0]]);
     o_ta_entry.pkts  = pkts_r[i_ta_q[QIW-1:0]];
-    o_ta_entry.cells = o_q_cells[i_ta_q[QIW-1:0]];
+    o_ta_entry.cells = o_q_cells_wm[i_ta_q[QIW-1:0]];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -383,15 +426,21 @@ module ita_qm_queues
 
   // Every count (queues, then ports): the next value is the exact sum, within CELLS_MAX
   // (copies of a multicast frame count its cells once each, so a count may exceed the
-  // buffer), and never below zero; each output is the count less the cycle's decrement,
-  // saturated at SAT.
+  // buffer), and never below zero; each admission output is the count less the cycle's
+  // decrement, saturated at ADM_SAT, and each queue's watermark output the same saturated at
+  // SAT.
   for (genvar k = 0; k < NC; k++) begin : g_cnt_assert
-    logic      [33:0] exact_nxt;  // a value below zero reads far above CELLS_MAX
-    logic      [32:0] now;
-    cell_cnt_t        out;
+    logic       [33:0] exact_nxt;  // a value below zero reads far above CELLS_MAX
+    logic       [32:0] now;
+    adm_cells_t        out;
 
     if (k < TQ) begin : g_q
       assign out = o_q_cells[k];
+
+      a_wm_out_sat :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_q_cells_wm[k] == ((now >= 33'(SAT)) ? SAT : cell_cnt_t'(now)))
+      else $error("ita_qm_queues: watermark output of queue %0d is not its count saturated", k);
     end else begin : g_p
       assign out = o_port_cells[k-TQ];
     end
@@ -410,8 +459,8 @@ module ita_qm_queues
     else $error("ita_qm_queues: cell count %0d (queues, then ports) leaves its range", k);
     a_cnt_out_sat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        out == ((now >= 33'(SAT)) ? SAT : cell_cnt_t'(now)))
-    else $error("ita_qm_queues: output of cell count %0d is not the count saturated", k);
+        33'(out) == ((now >= 33'(ADM_SAT)) ? 33'(ADM_SAT) : now))
+    else $error("ita_qm_queues: admission output of cell count %0d is not the count saturated", k);
   end
 
 endmodule : ita_qm_queues

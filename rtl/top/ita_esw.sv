@@ -193,9 +193,11 @@ module ita_esw
   deq_req_t                        deq_req;
   deq_rsp_t                        deq_rsp;
   pd_cnt_t       [     NQ_ALL-1:0] q_pkts;
-  // Occupancy in cells: per global queue and per port (QM), used cells of the buffer (BM)
-  cell_cnt_t     [     NQ_ALL-1:0] q_cells;
-  cell_cnt_t     [           NP:0] port_cells;
+  // Occupancy in cells: per global queue and per port for the admission, per global queue
+  // for the watermarks (QM), used cells of the buffer (BM)
+  adm_cells_t    [     NQ_ALL-1:0] q_cells;
+  adm_cells_t    [           NP:0] port_cells;
+  cell_cnt_t     [     NQ_ALL-1:0] q_cells_wm;
   cell_cnt_t                       buf_used;
   logic                            deq_hold;
   // Multicast BM <-> MCR
@@ -520,6 +522,7 @@ module ita_esw
       .o_q_pkts    (q_pkts),
       .o_q_cells   (q_cells),
       .o_port_cells(port_cells),
+      .o_q_cells_wm(q_cells_wm),
       .o_deq_hold  (deq_hold),
       .o_evt_enq   (evt.enq),
       .o_evt_deq   (evt.deq),
@@ -625,7 +628,7 @@ module ita_esw
       .i_evt        (evt),
       .i_ts         (ts),
       .i_deq_rsp    (deq_rsp),
-      .i_q_cells    (q_cells),
+      .i_q_cells    (q_cells_wm),
       .i_buf_used   (buf_used),
       .i_snap_req   (1'b0),
       .i_res_vld    (res_vld),

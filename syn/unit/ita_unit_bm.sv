@@ -28,8 +28,8 @@ module ita_unit_bm
     output enq_req_t                             o_enq,
     input  pd_cnt_t                              i_pd_free,
     // Occupancy from the queue manager, buffer occupancy out
-    input  cell_cnt_t    [total_queues(CFG)-1:0] i_q_cells,
-    input  cell_cnt_t    [   all_ports(CFG)-1:0] i_port_cells,
+    input  adm_cells_t   [total_queues(CFG)-1:0] i_q_cells,
+    input  adm_cells_t   [   all_ports(CFG)-1:0] i_port_cells,
     output cell_cnt_t                            o_buf_used,
     // Multicast replicator: frames with copies, copy requests and their results
     output mc_frame_t                            o_mc_frm,

@@ -13,29 +13,31 @@ module ita_unit_qm
     parameter  bit   LAB = 1'b0,
     localparam cfg_t CFG = LAB ? CFG_LAB : CFG_EDGE
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // Timestamp
-    input  ts_t                               i_ts,
+    input  ts_t                                i_ts,
     // Enqueue
-    input  enq_req_t                          i_enq,
-    output pd_cnt_t                           o_pd_free,
+    input  enq_req_t                           i_enq,
+    output pd_cnt_t                            o_pd_free,
     // Dequeue
-    input  deq_req_t                          i_deq,
-    output deq_rsp_t                          o_deq_rsp,
+    input  deq_req_t                           i_deq,
+    output deq_rsp_t                           o_deq_rsp,
     // Queue status
-    output pd_cnt_t   [total_queues(CFG)-1:0] o_q_pkts,
-    // Occupancy in cells, per queue and per port; dequeue hold to the scheduler
-    output cell_cnt_t [total_queues(CFG)-1:0] o_q_cells,
-    output cell_cnt_t [   all_ports(CFG)-1:0] o_port_cells,
-    output logic                              o_deq_hold,
+    output pd_cnt_t    [total_queues(CFG)-1:0] o_q_pkts,
+    // Occupancy in cells, per queue and per port (admission), per queue (watermarks); dequeue
+    // hold to the scheduler
+    output adm_cells_t [total_queues(CFG)-1:0] o_q_cells,
+    output adm_cells_t [   all_ports(CFG)-1:0] o_port_cells,
+    output cell_cnt_t  [total_queues(CFG)-1:0] o_q_cells_wm,
+    output logic                               o_deq_hold,
     // Events
-    output cnt_evt_t                          o_evt_enq,
-    output cnt_evt_t                          o_evt_deq,
+    output cnt_evt_t                           o_evt_enq,
+    output cnt_evt_t                           o_evt_deq,
     // Table access, init sweep
-    input  ta_req_t                           i_ta_req,
-    output ta_rsp_t                           o_ta_rsp,
-    output logic                              o_init_done
+    input  ta_req_t                            i_ta_req,
+    output ta_rsp_t                            o_ta_rsp,
+    output logic                               o_init_done
 );
 
   ita_qm #(
@@ -51,6 +53,7 @@ module ita_unit_qm
       .o_q_pkts    (o_q_pkts),
       .o_q_cells   (o_q_cells),
       .o_port_cells(o_port_cells),
+      .o_q_cells_wm(o_q_cells_wm),
       .o_deq_hold  (o_deq_hold),
       .o_evt_enq   (o_evt_enq),
       .o_evt_deq   (o_evt_deq),

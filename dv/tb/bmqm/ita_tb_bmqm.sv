@@ -26,12 +26,12 @@ module ita_tb_bmqm;
   always @(posedge clk) cyc <= cyc + 1;
   assign vif.cyc = cyc;
 
-  ts_t                            ts;
-  logic      [    CFG.CORE_W-1:0] rd_data;
-  pd_cnt_t   [            TQ-1:0] q_pkts;
+  ts_t                             ts;
+  logic       [    CFG.CORE_W-1:0] rd_data;
+  pd_cnt_t    [            TQ-1:0] q_pkts;
   // QM's occupancy for BM's admission, connected as at the top level
-  cell_cnt_t [            TQ-1:0] q_cells;
-  cell_cnt_t [all_ports(CFG)-1:0] port_cells;
+  adm_cells_t [            TQ-1:0] q_cells;
+  adm_cells_t [all_ports(CFG)-1:0] port_cells;
   assign ts = ts_t'(cyc);
   assign vif.rd_data = {{(8 * MAX_CORE_B - CFG.CORE_W) {1'b0}}, rd_data};
   always_comb begin
@@ -109,6 +109,7 @@ module ita_tb_bmqm;
       .o_q_pkts    (q_pkts),
       .o_q_cells   (q_cells),
       .o_port_cells(port_cells),
+      .o_q_cells_wm(),
       .o_deq_hold  (vif.deq_hold),
       .o_evt_enq   (vif.evt_enq),
       .o_evt_deq   (vif.evt_deq),
