@@ -161,7 +161,15 @@ enqueue per cycle, for the unicast frames of the join and for the copies of the 
   is the sum of all queues' reserves, kept in a register and updated on each write of
   ``TBL_BM_QADM``: the shared pool is the buffer less every reserve, used or not, so the
   shared pool never takes a reserved cell. A queue below its reserve is admitted whatever the
-  shared pool holds.
+  shared pool holds. QM's counts are exact and can exceed the buffer (copies of a multicast
+  frame count its cells once each); QM gives them (``adm_cells_t``, 18 bits) saturated at
+  ``qm_adm_sat`` (Edge-switch 262,143, above 8 x 16,384 and the largest reserve and limit,
+  32,767; Lab-min 65,535; chapter "Queue manager", Occupancy), so a saturated ``occ`` or ``pocc`` fails each
+  test as the exact one does and every decision is the exact count's, for every ``ALPHA``,
+  ``RESERVE`` and ``PLIM``. The stage adds and compares in 19 bits (the saturated count and
+  two forwarded frames), three more than a 15-bit count needs: one more level each way of the
+  carry tree in each add and in the reserve and port compares (the threshold compare had 18
+  bits), read from the structure, not synthesized.
 * **Reset state.** After reset every queue has ``ALPHA`` = 7 (alpha = 1) and ``RESERVE`` = 1
   cell, so ``RESERVE_SUM`` is the number of queues (Edge-switch 72 cells, Lab-min 20), and
   every port has no limit (``PLIM_EN`` = 0). Why these values:
@@ -313,8 +321,9 @@ Interfaces
      - QM's free packet descriptors
    * - ``i_q_cells``, ``i_port_cells``
      - in
-     - ``cell_cnt_t [total_queues]``, ``cell_cnt_t [all_ports]``
-     - QM's cells per global queue and per port (enqueued, not yet dequeued), for admission
+     - ``adm_cells_t [total_queues]``, ``adm_cells_t [all_ports]``
+     - QM's cells per global queue and per port (enqueued, not yet dequeued), saturated at
+       ``qm_adm_sat``, for admission
    * - ``o_buf_used``
      - out
      - ``cell_cnt_t``
@@ -703,7 +712,8 @@ carries a reason; the enqueue stage's round robin grants one request per cycle a
 waiting one; the reference count (`Multicast references`_); the release queue bound (never
 pushed full; live multicast frames plus queued releases within ``CFG.NCELLS``; an entry fits its
 widths); the wait bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free
-descriptor; one link writer and one push source per bank per cycle; the editor's event held
+descriptor; the dynamic threshold at most 8 x the buffer's cells;
+one link writer and one push source per bank per cycle; the editor's event held
 while busy; the table-access response two cycles after service; the outcome of a read hold that
 the editor honoured (no read request in the cycle after it): a claiming link read served in that
 cycle, a claiming cell access in the cycle after, a claiming held write in the cycle after

@@ -128,7 +128,8 @@ TBL_OBS_WM (0x97), watermarks in cells:
 ========== ============ ===================================================================
 Data bits  Field        Meaning
 ========== ============ ===================================================================
-15:0       ``max``      highest occupancy seen since the last clear (or reset)
+15:0       ``max``      highest occupancy seen since the last clear (or reset) (a queue's
+                        saturates at 32,767)
 31:16      ``cur``      occupancy now (the value sampled in the cycle of the read)
 127:32     zero
 ========== ============ ===================================================================
@@ -283,7 +284,10 @@ manager) are registered once; each cycle every entry's ``max`` register takes th
 occupancy when it is larger, from the cycle in which ``i_init_done`` is high on (a unit's
 occupancy outputs during its init sweep are not those of traffic: without this gate the
 buffer's highest occupancy read 256 cells, the whole Lab-min buffer, before any frame in the
-top-level test ``driver``).
+top-level test ``driver``). The queue manager gives each queue's occupancy saturated at 32,767
+cells (chapter "Queue manager", Occupancy), so a queue's ``max`` and ``cur`` stop there:
+32,767 reads as 32,767 cells or more. That happens on the Edge-switch only; a Lab-min queue
+holds at most 8,256 cells.
 A read (or read and clear) of TBL_OBS_WM takes the entry's registers in the request cycle
 (``max`` including the registered occupancy of that cycle, that is the inputs up to the
 cycle before the request; ``cur`` the input of the cycle before the request); a clear writes

@@ -99,22 +99,28 @@ Function
   in its own queue, so a count reaches ``qm_cells_max(CFG)`` = (NPDS + ``QM_DEQ_LAT``) x the
   largest frame's cells (Edge-switch 2,359,584, Lab-min 8,256), far above the buffer. Each
   count register has ``qm_cells_w(CFG)`` bits (Edge-switch 22, Lab-min 14; checked at
-  elaboration) and is exact at every reachable value. Each output (``cell_cnt_t``, 15 bits)
-  is its count less the decrement of the cycle, saturated at 32,767 (reached on Edge-switch
-  only). In the response cycle one subtractor forms the decremented queue's count (and one its
-  port's) from the dequeued packet's cell count, registered in stage 1; each count's one adder
-  adds its operand (the enqueue's cells, the decrement's negative or their difference, formed
-  once for all counts) into its register at the cycle's end, so no RAM output reaches a
-  counter's adder in one cycle. The outputs are the occupancy of the buffer manager's
-  admission and of the observability unit's watermarks (top-level net ``q_cells``); the
-  scheduler takes ``o_q_pkts`` only.
-* **Admission with a saturated occupancy.** Of the buffer manager's tests (its chapter,
-  "Enqueue stage and admission"), the reserve and the port limit are at most 32,767 cells
-  less the frame's at least one, so a saturated occupancy fails them as the exact one does.
-  The dynamic threshold (alpha x shared free cells) stays below 32,767 for alpha up to 2
-  (shared free cells at most the buffer's 16,384 less one in use), so the decision is the
-  same; for alpha 4 and 8 it reaches 65,532 and 131,064 cells, above the saturated value
-  (Known limitations).
+  elaboration) and is exact at every reachable value. Each output is its count less the
+  decrement of the cycle, saturated: ``o_q_cells`` and ``o_port_cells`` (``adm_cells_t``, 18
+  bits), the buffer manager's admission occupancy, at ``qm_adm_sat(CFG)`` (Edge-switch
+  262,143; Lab-min 65,535, above every Lab-min count); ``o_q_cells_wm`` (``cell_cnt_t``, 15
+  bits), the observability unit's watermark occupancy and the ``TBL_QM_QUEUE`` cells field, at
+  32,767 (reached on Edge-switch only). In the response cycle one subtractor forms the low 15
+  bits of the decremented queue's count (and one its port's) from the dequeued packet's cell
+  count, registered in stage 1; each count's one adder adds its operand (the enqueue's cells,
+  the decrement's negative or their difference, formed once for all counts) into its register
+  at the cycle's end, so no RAM output reaches a counter's adder in one cycle. Top-level nets:
+  ``q_cells`` and ``port_cells`` to the buffer manager, ``q_cells_wm`` to the observability
+  unit; the scheduler takes ``o_q_pkts`` only.
+* **Admission occupancy.** ``qm_adm_ref_max(CFG)`` is the largest operand that the buffer
+  manager's admission (its chapter, "Enqueue stage and admission") compares with a queue's or
+  a port's count: the dynamic threshold, alpha x shared free cells, at most 8 x the buffer's
+  cells, and a reserve or port limit less the frame's cells, at most 32,767 (Edge-switch
+  131,072, Lab-min 32,767). ``qm_adm_sat(CFG)`` is all ones in the fewest bits that hold a
+  value above it; elaboration checks that it is above ``qm_adm_ref_max`` and fits
+  ``adm_cells_t``. A count at or above the saturation reads as it, above every threshold, reserve and port limit, so
+  with every ``ALPHA``, ``RESERVE`` and ``PLIM`` setting each test decides as with the exact
+  count, and a smaller count is the exact one. The buffer manager asserts its threshold within
+  8 x the buffer's cells (``a_thr_range``); this unit asserts each output against its count.
 * **Events.** ``o_evt_enq`` one cycle after each enqueue, ``o_evt_deq`` with each dequeue
   response; ``idx`` = global queue id, ``bytes`` = frame length.
 * **Protocol.** A dequeue request is only legal for a queue with a packet not yet requested
@@ -170,9 +176,14 @@ Interfaces
      - per global queue id: packets enqueued and not yet dequeue-requested
    * - ``o_q_cells``, ``o_port_cells``
      - out
-     - ``cell_cnt_t [total_queues]``, ``cell_cnt_t [all_ports]``
-     - cells per global queue and per port, saturated at 32,767 (Occupancy above), registers
-       less the decrement of the cycle
+     - ``adm_cells_t [total_queues]``, ``adm_cells_t [all_ports]``
+     - cells per global queue and per port, saturated at ``qm_adm_sat`` (Occupancy above),
+       registers less the decrement of the cycle (to BM's admission)
+   * - ``o_q_cells_wm``
+     - out
+     - ``cell_cnt_t [total_queues]``
+     - cells per global queue, saturated at 32,767, registers less the decrement of the cycle
+       (to OBS's watermarks)
    * - ``o_deq_hold``
      - out
      - 1
@@ -253,9 +264,13 @@ decrement of the packet count and one 15-bit add of the cell count's low bits (i
 bits are the register, one more or one less, both formed from the register, selected by the
 add's carry and the operand's sign, so the 22-bit count has the 15-bit add's carry path);
 the decremented queue's count (a 72-to-1 select and a 15-bit subtract from registers) onto
-``o_q_cells``, whose saturation is decided from the upper bits and an 8-bit compare of the
-low bits with the decrement (a packet has at most 144 cells), which settle before the
-subtract, so it adds no level after the subtract.
+``o_q_cells_wm`` and ``o_q_cells``, whose saturation is decided from the upper bits and an
+8-bit compare of the low bits with the decrement (a packet has at most 144 cells), which
+settle before the subtract, so it adds no level after the subtract. Bits 17:15 of
+``o_q_cells`` and ``o_port_cells`` are the register's, or one less (formed from the selected
+register in parallel with the subtract), selected by the subtract's borrow: one 2:1 select
+after the subtract on those three bits, then the output select; ``o_q_cells_wm`` takes the
+subtract's 15 bits.
 
 RAMs
 ----
@@ -351,7 +366,7 @@ error is served, three after a ``TBL_QM_PD`` read.
    * - ``TBL_QM_QUEUE``
      - global queue id
      - ``qm_ta_queue_t``: bits 13:0 head, 27:14 descriptor after the head, 41:28 tail, 56:42
-       packets, 71:57 cells (``o_q_cells``, saturated at 32,767). Pointers are meaningful
+       packets, 71:57 cells (``o_q_cells_wm``, saturated at 32,767). Pointers are meaningful
        where the packet count covers them (head and tail from 1, the descriptor after the
        head from 2). Served at once from the flops.
    * - ``TBL_QM_PD``
@@ -381,8 +396,9 @@ enqueue and dequeue ports and queues in range; no enqueue or dequeue before the 
 enqueue has a free descriptor, has cells, and at most the largest frame's, as has each
 decrement; free count within the pool; per queue packets within the pool; per queue and per port
 the next cell count equal to the exact sum and within ``qm_cells_max``, no decrement of more
-cells than held, each output the count less the cycle's decrement saturated at 32,767; an empty
-queue holds no cells; the head of a dequeued queue in exactly one place, none for a bypass; no
+cells than held, each admission output the count less the cycle's decrement saturated at
+``qm_adm_sat`` and each watermark output the same saturated at 32,767; an empty queue holds no
+cells; the head of a dequeued queue in exactly one place, none for a bypass; no
 two head-store writes of one queue in a cycle; at most one access per descriptor RAM bank and
 cycle, the write buffer within ``WB_D`` entries, no write past an older one to its bank; the
 free-list FIFO's own assertions; table responses two (queue) and three (descriptor) cycles after
@@ -392,11 +408,6 @@ descriptor allocated twice, none freed twice, no dequeue of a free descriptor.
 Known limitations
 -----------------
 
-* Edge-switch, alpha 4 or 8 (``ALPHA`` 9 or 10): the buffer manager takes the saturated
-  occupancy (32,767 at most) while the dynamic threshold reaches 131,064 cells, so with a
-  queue's exact count at or above a threshold above 32,767 (multicast copies in one queue)
-  a frame is admitted that the exact count would drop. Reserve, port limit and alpha up to
-  2 decide as with the exact count; Lab-min never saturates.
 * ``TBL_QM_PD`` and the write buffer depend on the scheduler honouring ``o_deq_hold``
   (asserted); a scheduler that dequeues regardless keeps a descriptor read waiting and can
   overflow the write buffer.

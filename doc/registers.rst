@@ -242,9 +242,12 @@ TA_RDATA0..3 (0x0120 to 0x012C, RO)
   Answer data of the last access, reset 0; TA_RDATA0 holds bits 31:0. Set when the unit
   answers (also with its error flag), set to 0 when an access times out.
 
-Tables and their data layouts are defined by the owning units in their chapters. The
-tables of the observability unit (chapter "Observability unit"); SNAP is index bit 16 and
-selects the snapshot copy of a counter entry:
+Tables and their data layouts are defined by the owning units in their chapters.
+TBL_QM_QUEUE (0x60, chapter "Queue manager", "Tables"): its cells field, bits 71:57, reads the
+queue's cell count saturated at 32,767; the count itself is exact, and copies of a multicast
+frame can take it far above the buffer's cells. The tables of the observability unit
+(chapter "Observability unit"); SNAP is index bit 16 and selects the snapshot copy of a counter
+entry:
 
 ==================== ==== ================================= ================================
 Table                Id   Index                             Data
