@@ -422,8 +422,19 @@ Known limitations
 Verification status
 -------------------
 
-This revision (exact cell counts, saturated outputs): ``make lint`` and ``make elab`` clean;
-``make test TB=bmqm CFG=lab`` 15 of 16 runs pass, ``reserve`` fails as listed in the known
+This revision (admission outputs saturated at ``qm_adm_sat``, watermark output at 32,767):
+``make lint`` and ``make elab`` clean; ``make test TB=bmqm CFG=lab`` 15 of 16 runs pass,
+``reserve`` fails as listed in the known failures; ``CFG=edge`` 16 of 16 pass; top-level
+Lab-min runs counters, obs_exact, buffer_exhaust, mc_random, slow_port, table_range and
+shaper pass. No run of the suite takes a count above 32,767: the admission at such counts
+(alpha 8 and 4 among other codes, reserves and port limits at random) was checked only by a
+scratch bench outside the project, not kept, which drove this unit's counts into the
+buffer manager's enqueue stage with queue counts up to 320,000 cells and compared every
+decision with the admission rule on the exact counts. Not run: the Edge-switch top level,
+synthesis and timing; the added select after the subtract is read from the structure.
+
+The previous revision (exact cell counts, saturated outputs): ``make lint`` and ``make elab``
+clean; ``make test TB=bmqm CFG=lab`` 15 of 16 runs pass, ``reserve`` fails as listed in the known
 failures; ``CFG=edge`` 16 of 16 pass; top-level Lab-min runs counters, obs_exact,
 buffer_exhaust, mc_random, slow_port and table_range pass. No run of the suite takes a count
 above 32,767, so the assertions check the wide counts and the saturation only below it. Not
