@@ -92,20 +92,35 @@ Function
 * **Queue status.** ``o_q_pkts[q]`` (``pd_cnt_t``) is the number of packets enqueued and not
   yet dequeue-requested, a register updated the cycle after each enqueue and each dequeue
   request: in cycle t it counts every request up to cycle t-1.
-* **Occupancy**. ``o_q_cells[q]`` (``cell_cnt_t``, ``CELL_W`` + 1 bits)
-  is the number of cells of the packets in queue q: the cells of an enqueue added in the cycle
-  after it, the cells of a dequeued packet subtracted two cycles after the request (the
-  response cycle). The dequeued packet's cell count is registered in the cycle after the
-  request (stage 1); in the response cycle one subtractor forms the decremented queue's count
-  (and one its port's), which the output shows for that queue, and each queue's one adder
-  adds its operand (the enqueue's cells, the decrement's negative or their difference, formed
-  once for all queues) into its register at the cycle's end, so no RAM output reaches a
-  counter's adder in one cycle. ``o_port_cells[p]`` is the same sum over all queues of port p (CPU port last). A
-  copy of a multicast frame counts the frame's cells in its own queue, so the sums over queues,
-  and even one queue's count (two copies of a frame in one queue: a list entry, the mirror copy
-  and the CPU copy can name the same queue), can exceed the buffer; a count that would wrap its
-  ``CELL_W`` + 1 bits is asserted against. They are the occupancy inputs of the buffer
-  manager's admission and the observability unit's watermarks (top-level net ``q_cells``).
+* **Occupancy**. ``o_q_cells[q]`` is the number of cells of the packets in queue q: the
+  cells of an enqueue added in the cycle after it, the cells of a dequeued packet subtracted
+  two cycles after the request (the response cycle). ``o_port_cells[p]`` is the same sum over
+  all queues of port p (CPU port last). A copy of a multicast frame counts the frame's cells
+  in its own queue, so a count reaches ``qm_cells_max(CFG)`` = (NPDS + ``QM_DEQ_LAT``) x the
+  largest frame's cells (Edge-switch 2,359,584, Lab-min 8,256), far above the buffer. Each
+  count register has ``qm_cells_w(CFG)`` bits (Edge-switch 22, Lab-min 14; checked at
+  elaboration) and is exact at every reachable value. Each output is its count less the
+  decrement of the cycle, saturated: ``o_q_cells`` and ``o_port_cells`` (``adm_cells_t``, 18
+  bits), the buffer manager's admission occupancy, at ``qm_adm_sat(CFG)`` (Edge-switch
+  262,143; Lab-min 65,535, above every Lab-min count); ``o_q_cells_wm`` (``cell_cnt_t``, 15
+  bits), the observability unit's watermark occupancy and the ``TBL_QM_QUEUE`` cells field, at
+  32,767 (reached on Edge-switch only). In the response cycle one subtractor forms the low 15
+  bits of the decremented queue's count (and one its port's) from the dequeued packet's cell
+  count, registered in stage 1; each count's one adder adds its operand (the enqueue's cells,
+  the decrement's negative or their difference, formed once for all counts) into its register
+  at the cycle's end, so no RAM output reaches a counter's adder in one cycle. Top-level nets:
+  ``q_cells`` and ``port_cells`` to the buffer manager, ``q_cells_wm`` to the observability
+  unit; the scheduler takes ``o_q_pkts`` only.
+* **Admission occupancy.** ``qm_adm_ref_max(CFG)`` is the largest operand that the buffer
+  manager's admission (its chapter, "Enqueue stage and admission") compares with a queue's or
+  a port's count: the dynamic threshold, alpha x shared free cells, at most 8 x the buffer's
+  cells, and a reserve or port limit less the frame's cells, at most 32,767 (Edge-switch
+  131,072, Lab-min 32,767). ``qm_adm_sat(CFG)`` is all ones in the fewest bits that hold a
+  value above it; elaboration checks that it is above ``qm_adm_ref_max`` and fits
+  ``adm_cells_t``. A count at or above the saturation reads as it, above every threshold, reserve and port limit, so
+  with every ``ALPHA``, ``RESERVE`` and ``PLIM`` setting each test decides as with the exact
+  count, and a smaller count is the exact one. The buffer manager asserts its threshold within
+  8 x the buffer's cells (``a_thr_range``); this unit asserts each output against its count.
 * **Events.** ``o_evt_enq`` one cycle after each enqueue, ``o_evt_deq`` with each dequeue
   response; ``idx`` = global queue id, ``bytes`` = frame length.
 * **Protocol.** A dequeue request is only legal for a queue with a packet not yet requested
@@ -161,8 +176,14 @@ Interfaces
      - per global queue id: packets enqueued and not yet dequeue-requested
    * - ``o_q_cells``, ``o_port_cells``
      - out
-     - ``cell_cnt_t [total_queues]``, ``cell_cnt_t [all_ports]``
-     - cells per global queue and per port (Occupancy above), registers
+     - ``adm_cells_t [total_queues]``, ``adm_cells_t [all_ports]``
+     - cells per global queue and per port, saturated at ``qm_adm_sat`` (Occupancy above),
+       registers less the decrement of the cycle (to BM's admission)
+   * - ``o_q_cells_wm``
+     - out
+     - ``cell_cnt_t [total_queues]``
+     - cells per global queue, saturated at 32,767, registers less the decrement of the cycle
+       (to OBS's watermarks)
    * - ``o_deq_hold``
      - out
      - 1
@@ -239,8 +260,17 @@ after the head with the forwarding of the link RAM data of the previous cycle in
 RAM's read address and the refill's address register; the refill data (one-port bank output,
 an 8-to-1 bank select, the forwarding select) into the response register of a dequeue that
 follows a dequeue of its queue in the cycle before; per queue, a 15-bit increment or
-decrement of the packet count and one 15-bit add of the cell count; the decremented queue's
-count (a 72-to-1 select and a 15-bit add from registers) onto ``o_q_cells``.
+decrement of the packet count and one 15-bit add of the cell count's low bits (its 7 upper
+bits are the register, one more or one less, both formed from the register, selected by the
+add's carry and the operand's sign, so the 22-bit count has the 15-bit add's carry path);
+the decremented queue's count (a 72-to-1 select and a 15-bit subtract from registers) onto
+``o_q_cells_wm`` and ``o_q_cells``, whose saturation is decided from the upper bits and an
+8-bit compare of the low bits with the decrement (a packet has at most 144 cells), which
+settle before the subtract, so it adds no level after the subtract. Bits 17:15 of
+``o_q_cells`` and ``o_port_cells`` are the register's, or one less (formed from the selected
+register in parallel with the subtract), selected by the subtract's borrow: one 2:1 select
+after the subtract on those three bits, then the output select; ``o_q_cells_wm`` takes the
+subtract's 15 bits.
 
 RAMs
 ----
@@ -288,8 +318,9 @@ four entries to a word through the write mask, they fill 56 of the 64 bits. The 
 is on the deepest one-port shape, whose 39-bit words seven tiles wide hold the 267-bit
 descriptor in 273 bits.
 
-The per-queue state (72 x 73 bits on Edge-switch) is in flops: an enqueue and a dequeue touch
-two queues in one cycle and a dequeue of the same queue may follow in the next.
+The per-queue state (72 x 80 bits on Edge-switch, the cell count 22 of them) is in flops: an
+enqueue and a dequeue touch two queues in one cycle and a dequeue of the same queue may follow
+in the next.
 
 Hazards and how they are resolved
 ---------------------------------
@@ -335,8 +366,9 @@ error is served, three after a ``TBL_QM_PD`` read.
    * - ``TBL_QM_QUEUE``
      - global queue id
      - ``qm_ta_queue_t``: bits 13:0 head, 27:14 descriptor after the head, 41:28 tail, 56:42
-       packets, 71:57 cells. Pointers are meaningful where the packet count covers them (head
-       and tail from 1, the descriptor after the head from 2). Served at once from the flops.
+       packets, 71:57 cells (``o_q_cells_wm``, saturated at 32,767). Pointers are meaningful
+       where the packet count covers them (head and tail from 1, the descriptor after the
+       head from 2). Served at once from the flops.
    * - ``TBL_QM_PD``
      - descriptor
      - ``qm_ta_pd_t``: bits 13:0 next descriptor (not meaningful for a tail), 27:14 first
@@ -361,23 +393,21 @@ Assertions
 
 Fixed dequeue latency; no dequeue of an empty queue; no dequeue in the cycle after a hold;
 enqueue and dequeue ports and queues in range; no enqueue or dequeue before the init sweep; an
-enqueue has a free descriptor, has cells; free count within the pool; per queue packets within
-the pool, cell counts that do not wrap and do not give back more than they hold, and an empty
-queue holds no cells; the head of a dequeued queue in exactly one place, none for a bypass; no
+enqueue has a free descriptor, has cells, and at most the largest frame's, as has each
+decrement; free count within the pool; per queue packets within the pool; per queue and per port
+the next cell count equal to the exact sum and within ``qm_cells_max``, no decrement of more
+cells than held, each admission output the count less the cycle's decrement saturated at
+``qm_adm_sat`` and each watermark output the same saturated at 32,767; an empty queue holds no
+cells; the head of a dequeued queue in exactly one place, none for a bypass; no
 two head-store writes of one queue in a cycle; at most one access per descriptor RAM bank and
 cycle, the write buffer within ``WB_D`` entries, no write past an older one to its bank; the
-free-list FIFO's own assertions; table responses two (queue) and three (descriptor) cycles
-after service. Simulation only (a shadow allocated bit per descriptor, under ``ifndef
-SYNTHESIS``): no descriptor allocated twice, none freed twice, no dequeue of a free
-descriptor.
+free-list FIFO's own assertions; table responses two (queue) and three (descriptor) cycles after
+service. Simulation only (a shadow allocated bit per descriptor, under ``ifndef SYNTHESIS``): no
+descriptor allocated twice, none freed twice, no dequeue of a free descriptor.
 
 Known limitations
 -----------------
 
-* A queue's cell count (``CELL_W`` + 1 bits) wraps past 32,767 cells; on Edge-switch
-  (16,384 cells) that takes more than two copies of each buffered frame in one queue, which
-  only a replication list naming one port several times, together with the mirror and CPU
-  copies to that queue, can make. Asserted, not prevented.
 * ``TBL_QM_PD`` and the write buffer depend on the scheduler honouring ``o_deq_hold``
   (asserted); a scheduler that dequeues regardless keeps a descriptor read waiting and can
   overflow the write buffer.
@@ -391,6 +421,25 @@ Known limitations
 
 Verification status
 -------------------
+
+This revision (admission outputs saturated at ``qm_adm_sat``, watermark output at 32,767):
+``make lint`` and ``make elab`` clean; ``make test TB=bmqm CFG=lab`` 15 of 16 runs pass,
+``reserve`` fails as listed in the known failures; ``CFG=edge`` 16 of 16 pass; top-level
+Lab-min runs counters, obs_exact, buffer_exhaust, mc_random, slow_port, table_range and
+shaper pass. No run of the suite takes a count above 32,767: the admission at such counts
+(alpha 8 and 4 among other codes, reserves and port limits at random) was checked only by a
+scratch bench outside the project, not kept, which drove this unit's counts into the
+buffer manager's enqueue stage with queue counts up to 320,000 cells and compared every
+decision with the admission rule on the exact counts. Not run: the Edge-switch top level,
+synthesis and timing; the added select after the subtract is read from the structure.
+
+The previous revision (exact cell counts, saturated outputs): ``make lint`` and ``make elab``
+clean; ``make test TB=bmqm CFG=lab`` 15 of 16 runs pass, ``reserve`` fails as listed in the known
+failures; ``CFG=edge`` 16 of 16 pass; top-level Lab-min runs counters, obs_exact,
+buffer_exhaust, mc_random, slow_port and table_range pass. No run of the suite takes a count
+above 32,767, so the assertions check the wide counts and the saturation only below it. Not
+run: the Edge-switch top level, synthesis and timing of this revision; the paths above and
+its area are read from the RTL's structure, not measured.
 
 This revision (head store, banked one-port descriptor RAM with its write buffer, registered
 link writes, cells subtracted from registers): ``make lint`` clean; ``make test TB=bmqm
