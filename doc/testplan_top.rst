@@ -18,7 +18,10 @@ is registered in ``dv/tb/top/tb.mk``:
   ``line_rate_25g``, ``parser_burst``, ``mc_target``;
 * the same testbench, both configurations, the scheduler's targets: ``incast``, ``dwrr``
   (Lab-min with an offered load chosen from its configuration, see below);
-* the same testbench, both configurations, admission at its reset state: ``slow_port``.
+* the same testbench, both configurations, admission at its reset state: ``slow_port``;
+* the same testbench, both configurations, the order of copies and unicast frames of one
+  ingress port: ``flood_order``; Edge-switch only, a queue's cell count past 32,767:
+  ``queue_cells``.
 
 Run them with ``make test TB=top CFG=lab`` and ``make test TB=top CFG=edge``. Every run
 starts from random initial state (built with ``--x-assign unique --x-initial unique``, run
@@ -389,6 +392,48 @@ Tests
      - ``MEASURE dwrr_share_error_q<i>`` and ``dwrr_max_share_error`` (basis points, relative
        to the weight share) asserted at most 200 (2 %); the cycles in the window with a queue
        of the group empty printed
+   * - ``flood_order``
+     - bridging without floods, one host per port, every frame in queue 0, admission
+       thresholds off; the untagged VLAN's flood group lists ports 2 to NPORTS - 1 twice and
+       then port 1 (Edge-switch 13 entries, Lab-min 5); station S on port 1. Phase 1: port 0
+       sends 120 frames of 64 to 192 bytes with tvalid held high, unknown destinations
+       (flooded) and S in turn. Phase 2a: 120 frames to station D, unknown at first; after 20
+       have been sent D is written as a static entry to port 1. Phase 2b: station M on port 1
+       with the mirror flag (mirror port 2, queue 0); 120 frames, unknown destinations and M
+       in turn; after 30 the entry is written again without the mirror flag. Tready always,
+       no pause (seed 137)
+     - arrival order per egress port, queue and ingress port over every received copy, unicast
+       frames and copies of the replicator alike (the architecture chapter, "Ordering and flow
+       control"): no frame leaves before a copy of an earlier frame of its list, checked by the
+       test from the frames each port had delivered before each copy (the scoreboard keeps the
+       two kinds in separate order lists); every inversion counted
+       (``MEASURE flood_order_inversions``, asserted 0), those within one flow apart; every
+       copy byte for byte, none lost (not lossy); D's frames decided both flooded and unicast,
+       M's both mirrored and not (else the write did not land while frames flowed); every
+       announced write seen on the request bus; counters strict, the replicator's included;
+       no cell leaked
+   * - ``queue_cells`` (Edge-switch)
+     - two groups of 16 replication-list entries, all for port 1 (group A) or all for port 2
+       (group B), both ports paused (held); port 0 sends one 9,000-byte frame (141 cells) at a
+       time. Round A: ALPHA 0 and RESERVE 0 on every queue, 16 frames to group A (256 copies,
+       36,096 cells in one queue); probe A: alpha 2 on that queue and one more frame. Round B:
+       alpha 8 on every queue, 16 frames to group B; probe B: a reserve on an idle queue that
+       leaves a shared pool of 2,000 cells, one more frame. Then both pauses released (seed
+       139)
+     - after every frame and probe, against the test's own count of the occupancy and the
+       buffer manager chapter's admission rule: TBL_QM_QUEUE packets, and cells equal to the
+       occupancy up to the field's maximum (the field width of the queue manager's table
+       layout); TBL_OBS_WM CUR and MAX of the queue equal to the occupancy (16-bit fields),
+       the buffer's CUR the cells held; rounds A and B admit every copy; each probe's threshold
+       lies between the occupancy and the occupancy less 32,768, so all 16 probe copies are
+       dropped for admission (TBL_OBS_MC_CNT and TBL_OBS_MC_DROP_CNT); every decision at least
+       two frames' cells from its threshold; no assertion fires (the queue manager's cell count
+       range among them). After the drain every admitted copy delivered byte for byte and in
+       order, no probe copy, both queues 0 packets and 0 cells, the watermarks' CUR 0 and MAX
+       the highest occupancy, counters against the model, no cell leaked
+       (``MEASURE queue_cells_highest_occupancy``). Not run on Lab-min: a queue holds at most
+       one copy per packet descriptor (256) of at most 32 cells, 8,192 cells, below the
+       count's range
 
 Lab-min load of the scheduler targets
 -------------------------------------

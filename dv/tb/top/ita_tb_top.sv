@@ -352,6 +352,16 @@ module ita_tb_top;
         x = new(CFG);
         t = x;
       end
+      "flood_order": begin
+        ita_test_flood_order x;
+        x = new(CFG);
+        t = x;
+      end
+      "queue_cells": begin
+        ita_test_queue_cells x;
+        x = new(CFG);
+        t = x;
+      end
       default: begin
         $error("unknown test %s", name);
         $display("TEST FAILED: unknown test");

@@ -31,4 +31,6 @@ package ita_top_tests_pkg;
   `include "ita_test_dwrr.svh"
   `include "ita_test_shaper.svh"
   `include "ita_test_slow_port.svh"
+  `include "ita_test_flood_order.svh"
+  `include "ita_test_queue_cells.svh"
 endpackage : ita_top_tests_pkg

@@ -8,7 +8,9 @@
 #              the same with the 25GbE spacing; parser_burst: the ingress-FIFO burst;
 #              mc_target, incast, dwrr: the multicast, incast and DWRR targets); incast
 #              and dwrr run in Lab-min too; slow_port (both): a slow, oversubscribed port under
-#              the admission thresholds' reset state
+#              the admission thresholds' reset state; flood_order (both): arrival order of
+#              copies and unicast frames of one ingress port; queue_cells (Edge-switch): a
+#              queue's cell count past 32,767
 # dv/tb/top/cov_report.sh $(BUILD)/test/top_edge $(BUILD)/test/top_lab reads the coverage data.
 # Every run starts from random initial state (dv/run_test.sh gives +verilator+rand+reset+2)
 # with assertions on; +verilator+error+limit lets a run report several errors before it stops.
@@ -24,7 +26,7 @@ top_RUNS := model_parse random_unicast reset_traffic buffer_exhaust idle_latency
   table_range \
   interrupts reset_domains driver routed route_change mc_random mc_random_s2 \
   mc_random_s3 mc_random_mircpu edits learning counters shaper \
-  trace capture obs_exact trace_copies cap_join slow_port
+  trace capture obs_exact trace_copies cap_join slow_port flood_order
 top_VFLAGS := --coverage-user --timescale 1ps/1ps
 top_ARGS_model_parse := $(TOP_COMMON_ARGS) +test=model_parse +seed=3
 top_ARGS_random_unicast := $(TOP_COMMON_ARGS) +test=random_unicast +seed=7 +frames=2000
@@ -91,6 +93,12 @@ top_ARGS_shaper := $(TOP_COMMON_ARGS) +test=shaper +seed=71
 # port lost, the slow port's excess dropped by admission and counted
 # (MEASURE slow_port_admission_drops, slow_port_lost_to_other_ports).
 top_ARGS_slow_port := $(TOP_COMMON_ARGS) +test=slow_port +seed=131
+# flood_order: port 0 sends 120 frames with tvalid held high, flooded (a flood group naming
+# ports 2 to NPORTS - 1 twice, then port 1) and unicast to a station on port 1 in turn; then a
+# destination written while its frames flow, and a mirror flag cleared while they flow: every
+# frame leaves in arrival order per ingress port and egress queue, unicast and copies alike
+# (MEASURE flood_order_inversions).
+top_ARGS_flood_order := $(TOP_COMMON_ARGS) +test=flood_order +seed=137 +frames=120
 $(foreach c,edge lab,$(foreach r,$(top_RUNS), \
   $(eval top_ARGS_$(r)_$(c) := +verilator+coverage+file+$(BUILD)/test/top_$(c)/$(r).dat)))
 
@@ -98,7 +106,7 @@ $(foreach c,edge lab,$(foreach r,$(top_RUNS), \
 top_ARGS_obs_exact_edge += +frames=300 +fill=100 +incast=60
 
 # The Edge-switch's performance targets, in the same build as the Edge-switch runs above.
-top_RUNS_edge := line_rate line_rate_25g parser_burst mc_target incast dwrr
+top_RUNS_edge := line_rate line_rate_25g parser_burst mc_target incast dwrr queue_cells
 top_ARGS_line_rate := $(TOP_COMMON_ARGS) +test=line_rate +gap=zero +seed=13 +frames=20000
 top_ARGS_line_rate_25g := $(TOP_COMMON_ARGS) +test=line_rate +gap=25g +seed=17 +frames=20000
 top_ARGS_parser_burst := $(TOP_COMMON_ARGS) +test=parser_burst +seed=19 +burst_frames=400
@@ -112,6 +120,12 @@ top_ARGS_incast := $(TOP_COMMON_ARGS) +test=incast +seed=79 +frames=120
 # dwrr: the DWRR queues of port 1 (eight; Lab-min four), backlogged, byte shares over
 # 20,000 frames (MEASURE dwrr_max_share_error); the longest run of the suite.
 top_ARGS_dwrr := $(TOP_COMMON_ARGS) +test=dwrr +seed=83 +measure=20000 +max_cycles=6000000
+# queue_cells: 16 frames of 9,000 bytes to a group of 16 list entries for one paused port,
+# twice (ALPHA 0, then alpha 8), each with a probe frame under a threshold: 36,096 cells in one
+# queue; TBL_QM_QUEUE, the watermarks and admission follow the occupancy, then every copy is
+# delivered (MEASURE queue_cells_highest_occupancy). Edge-switch only: a Lab-min queue holds
+# at most 256 descriptors of 32 cells, 8,192 cells.
+top_ARGS_queue_cells := $(TOP_COMMON_ARGS) +test=queue_cells +seed=139
 $(foreach r,$(top_RUNS_edge), \
   $(eval top_ARGS_$(r)_edge := +verilator+coverage+file+$(BUILD)/test/top_edge/$(r).dat))
 
