@@ -397,21 +397,24 @@ Tests
        thresholds off; the untagged VLAN's flood group lists ports 2 to NPORTS - 1 twice and
        then port 1 (Edge-switch 13 entries, Lab-min 5); station S on port 1. Phase 1: port 0
        sends 120 frames of 64 to 192 bytes with tvalid held high, unknown destinations
-       (flooded) and S in turn. Phase 2a: 120 frames to station D, unknown at first; after 20
-       have been sent D is written as a static entry to port 1. Phase 2b: station M on port 1
-       with the mirror flag (mirror port 2, queue 0); 120 frames, unknown destinations and M
-       in turn; after 30 the entry is written again without the mirror flag. Tready always,
-       no pause (seed 137)
+       (flooded) and S in turn. Phase 2a: 120 64-byte frames to station D, unknown at first;
+       after 20 have been sent D is written as a static entry to port 1. Phase 2b: station M
+       on port 1 with the mirror flag (mirror port 2, queue 0); 120 frames, unknown
+       destinations and M in turn; after 30 the entry is written again without the mirror
+       flag. Phase 3: phase 1's traffic again. In phases 2b and 3 port 2 sends 120 64-byte
+       frames (0 to 24 idle beats apart) to a group of 16 entries all for port 2 with the
+       ingress port excluded: no copy, one ``DROP_EMPTY_GROUP`` each, 16 replicator cycles
+       each. Tready always, no pause (seed 137)
      - arrival order per egress port, queue and ingress port over every received copy, unicast
        frames and copies of the replicator alike (the architecture chapter, "Ordering and flow
-       control"): no frame leaves before a copy of an earlier frame of its list, checked by the
-       test from the frames each port had delivered before each copy (the scoreboard keeps the
-       two kinds in separate order lists); every inversion counted
-       (``MEASURE flood_order_inversions``, asserted 0), those within one flow apart; every
-       copy byte for byte, none lost (not lossy); D's frames decided both flooded and unicast,
-       M's both mirrored and not (else the write did not land while frames flowed); every
-       announced write seen on the request bus; counters strict, the replicator's included;
-       no cell leaked
+       control"): no copy of a later frame leaves before a copy of an earlier frame of its
+       list, checked by the test from the frames each port had delivered before each copy
+       (the scoreboard keeps the two kinds in separate order lists); every inversion counted
+       per phase (``MEASURE flood_order_inversions``, asserted 0), those within one flow
+       apart; every copy byte for byte, none lost (not lossy); D's frames decided both flooded
+       and unicast, M's both mirrored and not (else the write did not land while frames
+       flowed); every announced write seen on the request bus; counters strict, the
+       replicator's included; no cell leaked
    * - ``queue_cells`` (Edge-switch)
      - two groups of 16 replication-list entries, all for port 1 (group A) or all for port 2
        (group B), both ports paused (held); port 0 sends one 9,000-byte frame (141 cells) at a

@@ -10,37 +10,49 @@
 // read back), so no copy may be lost. Egress tready always, no pause.
 // Phase 1: port 0 sends FRAMES frames with tvalid held high from frame to frame, 64 to 192
 // bytes: even frames to unknown unicast addresses (flooded, one copy at port 1 and two at each
-// of ports 2 and up), odd frames to S. Phase 2 (the same group, frames written while they
-// flow, the exact-match chapter's order of a write against a lookup): (a) port 0 sends
-// FRAMES frames to station D, unknown at the start (flooded); after the twentieth has been
-// sent, D is written as a static entry to port 1 (then unicast); (b) station M has an entry
-// to port 1 with the mirror flag (mirror destination port 2, queue 0); port 0 sends FRAMES
-// frames, unknown addresses and M in turn; after the thirtieth the entry is written again
-// with the mirror flag clear (M's frames then bypass the replicator).
+// of ports 2 and up), odd frames to S. Phase 2 (frames decided for the table their lookups
+// saw, the exact-match chapter's order of a write against a lookup): (a) port 0 sends FRAMES
+// 64-byte frames to station D, unknown at the start (flooded); after the twentieth has been
+// sent, D is written as a static entry to port 1 (then unicast); (b) station M has an entry to
+// port 1 with the mirror flag (mirror destination port 2, queue 0); port 0 sends FRAMES
+// frames, unknown addresses and M in turn; after the thirtieth the entry is written again with
+// the mirror flag clear (M's frames then bypass the replicator). Phase 3: phase 1's traffic
+// again. In phases 2b and 3 port 2 also sends FRAMES 64-byte frames (0 to BG_IDLE_MAX idle
+// beats apart) to a group of BG_ENTRIES list entries that are all for port 2 with the ingress
+// port excluded: each takes one replicator cycle per entry and leaves no copy
+// (DROP_EMPTY_GROUP), so the replicator is busy with another port's frames while port 0's
+// flow, without loading any egress port.
 // Checks: the scoreboard (every copy byte for byte, nothing lost: the run is not lossy); the
 // order check here: the scoreboard keeps unicast and replicated copies in separate order
 // lists, so this test checks arrival order itself, per egress port, queue and ingress port,
 // over every received copy of every phase, from the number of frames each port had delivered
-// before it (ita_mdl_copy::rx_seq): a frame must not leave before any copy of an earlier frame
-// of its list. Each inversion is printed (the first ten) with the kinds of both frames, and
-// counted per phase; inversions between frames of one source and destination address are
-// counted apart. Phase 2 must have decided frames of D both ways and frames of M both ways
-// (else the writes did not land while the frames flowed). Every counter against the model
-// (strict, the replicator's tables included), no cell leaked.
+// before it (ita_mdl_copy::rx_seq). An inversion is a pair of copies in one list where the
+// copy of the later frame left first. Each is printed (the first ten) with the kinds of both
+// frames, and counted per phase; inversions between frames of one source and destination
+// address (one flow) are counted apart. Phase 2 must have decided frames of D both ways and
+// frames of M both ways (else the writes did not land while the frames flowed); every
+// announced write seen on the request bus. Every counter against the model (strict, the
+// replicator's tables included), no cell leaked.
 // Plusargs: +frames=N per phase (default 120).
 class ita_test_flood_order extends ita_test_base;
   localparam bit [47:0] MAC_D = 48'h02_d1_00_00_00_01;
   localparam bit [47:0] MAC_M = 48'h02_d2_00_00_00_01;
   localparam bit [47:0] MAC_FLOOD_BASE = 48'h02_99_00_00_00_00;
+  localparam bit [47:0] MAC_BG = 48'h02_d3_00_00_00_01;
   localparam int unsigned MIR_PORT = 2;
+  localparam int unsigned BG_PORT = 2;
+  localparam int unsigned BG_GROUP = 6;
+  localparam int unsigned BG_BASE = 16;
+  localparam int unsigned BG_ENTRIES = 16;
+  localparam int unsigned BG_IDLE_MAX = 24;
   localparam int unsigned SHOW_MAX = 10;
   int unsigned frames;
   ita_bridge_setup bs;
   int unsigned flood_n;  // unknown addresses used so far
   int unsigned shown;
-  // First frame id of each phase (1, 2a, 2b) and the id after the last
-  int unsigned ph_lo[3];
-  int unsigned ph_hi[3];
+  // First frame id of each phase (1, 2a, 2b, 3) and the id after the last
+  int unsigned ph_lo[4];
+  int unsigned ph_hi[4];
   ita_pkg::table_id_e d_tbl;
   int unsigned d_idx;
   ita_pkg::table_id_e m_tbl;
@@ -53,10 +65,11 @@ class ita_test_flood_order extends ita_test_base;
     shown   = 0;
   endfunction
 
-  // A frame from port 0 to destination address da, 64 to 192 bytes.
-  local function ita_frame frame_to(bit [47:0] da, string what);
+  // A frame from port src to destination address da, of len bytes (0: 64 to 192).
+  local function ita_frame frame_to(bit [47:0] da, string what, int unsigned len = 0,
+                                    int unsigned src = 0);
     ita_frame f;
-    f = ita_seq_fixed::udp_frame(env.new_id(), 0, 1, 64 + $urandom_range(128));
+    f = ita_seq_fixed::udp_frame(env.new_id(), src, 1, (len != 0) ? len : 64 + $urandom_range(128));
     for (int unsigned b = 0; b < 6; b++) f.data[b] = da >> (8 * (5 - b));
     f.stack_name = what;
     return f;
@@ -92,6 +105,38 @@ class ita_test_flood_order extends ita_test_base;
              ita_bridge_setup::VID_UNTAGGED, a);
   endtask
 
+  // The background group: BG_ENTRIES list entries all for BG_PORT, the ingress port excluded,
+  // so a frame of BG_PORT to it takes one replicator cycle per entry and leaves no copy
+  // (DROP_EMPTY_GROUP, the replicator chapter), loading the replicator without loading any
+  // egress port.
+  local task bg_group();
+    ita_mdl_tables::group_t g;
+    for (int unsigned i = 0; i < BG_ENTRIES; i++) begin
+      ita_mdl_tables::rep_t e;
+      e = '{
+          port: BG_PORT,
+          untagged: 1'b1,
+          vid: ita_bridge_setup::VID_UNTAGGED,
+          routed: 0,
+          nhop: 0
+      };
+      env.mdl.tbl.rep[BG_BASE+i] = e;
+      env.regs.set_rep(BG_BASE + i, e);
+    end
+    g.base = BG_BASE;
+    g.len = BG_ENTRIES;
+    g.excl_src = 1'b1;
+    env.mdl.tbl.group[BG_GROUP] = g;
+    env.regs.set_group(BG_GROUP, g);
+    bs.entry(env, ita_bridge_setup::VID_UNTAGGED, MAC_BG, ita_pkg::EMD_GROUP, BG_GROUP);
+  endtask
+
+  // Background frames of 64 bytes from BG_PORT to the background group.
+  local function void background(int unsigned n);
+    for (int unsigned i = 0; i < n; i++)
+    void'(env.send(frame_to(MAC_BG, "background", 64, BG_PORT)));
+  endfunction
+
   local function ita_pkg::em_entry_t station(bit [47:0] m, bit mirror);
     ita_pkg::em_entry_t e;
     e = '0;
@@ -123,21 +168,23 @@ class ita_test_flood_order extends ita_test_base;
     if (!ok) fail($sformatf("%s: traffic did not drain", what));
   endtask
 
-  local task phase1();
-    ph_lo[0] = env.next_id;
+  // Phase 1 (ph 0), and the same traffic with the background load (phase 3, ph 3).
+  local task phase1(int unsigned ph, bit bg);
+    ph_lo[ph] = env.next_id;
+    if (bg) background(frames);
     for (int unsigned i = 0; i < frames; i++) begin
       if (i % 2 == 0) void'(env.send(frame_to(next_unknown(), "flooded")));
       else void'(env.send(frame_to(ita_bridge_setup::host_mac(1, 0), "unicast to S")));
     end
-    drain("phase 1");
-    ph_hi[0] = env.next_id;
+    drain((ph == 0) ? "phase 1" : "phase 3");
+    ph_hi[ph] = env.next_id;
   endtask
 
   local task phase2a();
     longint unsigned base;
     base = env.drv[0].frames_sent;
     ph_lo[1] = env.next_id;
-    for (int unsigned i = 0; i < frames; i++) void'(env.send(frame_to(MAC_D, "to D")));
+    for (int unsigned i = 0; i < frames; i++) void'(env.send(frame_to(MAC_D, "to D", 64)));
     wait_sent(base + 20);
     write_station(d_tbl, d_idx, station(MAC_D, 1'b0), 0);
     $display("%s: phase 2a: D written after %0d frames of %0d had been sent", name,
@@ -152,6 +199,7 @@ class ita_test_flood_order extends ita_test_base;
     repeat (200) @(posedge env.crif.core_clk);
     base = env.drv[0].frames_sent;
     ph_lo[2] = env.next_id;
+    background(frames);
     for (int unsigned i = 0; i < frames; i++) begin
       if (i % 2 == 0) void'(env.send(frame_to(next_unknown(), "flooded")));
       else void'(env.send(frame_to(MAC_M, "to M")));
@@ -240,9 +288,14 @@ class ita_test_flood_order extends ita_test_base;
   endfunction
 
   virtual task body();
-    string ph_name[3];
+    string ph_name[4];
     int unsigned total;
-    ph_name = '{"phase 1", "phase 2a (DA written)", "phase 2b (mirror flag cleared)"};
+    ph_name = '{
+        "phase 1",
+        "phase 2a (DA written)",
+        "phase 2b (mirror flag cleared)",
+        "phase 3 (replicator loaded)"
+    };
     reset_all(40, 20);
     init();
     bs = new();
@@ -253,6 +306,7 @@ class ita_test_flood_order extends ita_test_base;
     bs.mir_queue = 0;
     bs.apply(env);
     flood_group();
+    bg_group();
     begin
       int unsigned bad;
       env.regs.adm_off();
@@ -271,15 +325,19 @@ class ita_test_flood_order extends ita_test_base;
       env.mon[p].ready_pct = 100;
       env.mon[p].pause_en  = 1'b0;
     end
+    // The background port: 64-byte frames with 0 to BG_IDLE_MAX idle beats between them
+    env.drv[BG_PORT].gap_mode = ita_mac_driver::GAP_RANDOM;
+    env.drv[BG_PORT].idle_max = BG_IDLE_MAX;
     env.mdl.lossy = 1'b0;
     env.read_mc = 1'b1;
     env.dyn_mac[MAC_D] = 1'b1;
     env.dyn_mac[MAC_M] = 1'b1;
     env.track_em = 1'b1;
     env.core_mon.track_res = 1'b1;
-    phase1();
+    phase1(0, 1'b0);
     phase2a();
     phase2b();
+    phase1(3, 1'b1);
     if (env.em_expect.size() != 0) fail("announced table writes not seen on the request bus");
     check_no_leak();
     env.sb.finish();
@@ -295,7 +353,7 @@ class ita_test_flood_order extends ita_test_base;
       if (r == 0 || u == 0) fail("phase 2b: M's mirror flag was not cleared while frames flowed");
     end
     total = 0;
-    for (int unsigned p = 0; p < 3; p++) begin
+    for (int unsigned p = 0; p < 4; p++) begin
       int unsigned same_n;
       int unsigned n;
       n = check_order(ph_name[p], ph_lo[p], ph_hi[p], same_n);

@@ -95,9 +95,10 @@ top_ARGS_shaper := $(TOP_COMMON_ARGS) +test=shaper +seed=71
 top_ARGS_slow_port := $(TOP_COMMON_ARGS) +test=slow_port +seed=131
 # flood_order: port 0 sends 120 frames with tvalid held high, flooded (a flood group naming
 # ports 2 to NPORTS - 1 twice, then port 1) and unicast to a station on port 1 in turn; then a
-# destination written while its frames flow, and a mirror flag cleared while they flow: every
-# frame leaves in arrival order per ingress port and egress queue, unicast and copies alike
-# (MEASURE flood_order_inversions).
+# destination written while its frames flow, a mirror flag cleared while they flow, and the
+# first traffic again, the last two with another port's frames keeping the replicator busy:
+# every frame leaves in arrival order per ingress port and egress queue, unicast and copies
+# alike (MEASURE flood_order_inversions).
 top_ARGS_flood_order := $(TOP_COMMON_ARGS) +test=flood_order +seed=137 +frames=120
 $(foreach c,edge lab,$(foreach r,$(top_RUNS), \
   $(eval top_ARGS_$(r)_$(c) := +verilator+coverage+file+$(BUILD)/test/top_$(c)/$(r).dat)))
