@@ -399,10 +399,10 @@ Tests
        sends 120 frames of 64 to 192 bytes with tvalid held high, unknown destinations
        (flooded) and S in turn. Phase 2a: 120 64-byte frames to station D, unknown at first;
        after 20 have been sent D is written as a static entry to port 1. Phase 2b: station M
-       on port 1 with the mirror flag (mirror port 2, queue 0); 120 frames, unknown
-       destinations and M in turn; after 30 the entry is written again without the mirror
-       flag. Phase 3: phase 1's traffic again. In phases 2b and 3 port 2 sends 120 64-byte
-       frames (0 to 24 idle beats apart) to a group of 16 entries all for port 2 with the
+       on port 1 with the mirror flag (mirror port 2, queue 0); 120 64-byte frames to M; after
+       30, 60 and 90 the entry is written again without, with and without the mirror flag.
+       Phase 3: phase 1's traffic again. In phases 2b and 3 port 2 sends 120 64-byte
+       frames (0 to 8 idle beats apart) to a group of 16 entries all for port 2 with the
        ingress port excluded: no copy, one ``DROP_EMPTY_GROUP`` each, 16 replicator cycles
        each. Tready always, no pause (seed 137)
      - arrival order per egress port, queue and ingress port over every received copy, unicast

@@ -15,13 +15,13 @@
 // 64-byte frames to station D, unknown at the start (flooded); after the twentieth has been
 // sent, D is written as a static entry to port 1 (then unicast); (b) station M has an entry to
 // port 1 with the mirror flag (mirror destination port 2, queue 0); port 0 sends FRAMES
-// frames, unknown addresses and M in turn; after the thirtieth the entry is written again with
-// the mirror flag clear (M's frames then bypass the replicator). Phase 3: phase 1's traffic
-// again. In phases 2b and 3 port 2 also sends FRAMES 64-byte frames (0 to BG_IDLE_MAX idle
-// beats apart) to a group of BG_ENTRIES list entries that are all for port 2 with the ingress
-// port excluded: each takes one replicator cycle per entry and leaves no copy
-// (DROP_EMPTY_GROUP), so the replicator is busy with another port's frames while port 0's
-// flow, without loading any egress port.
+// 64-byte frames to M; after a quarter of them the entry is written again with the mirror
+// flag clear (M's frames then bypass the replicator), after half with the flag set, after
+// three quarters clear again. Phase 3: phase 1's traffic again. In phases 2b and 3 port 2
+// also sends FRAMES 64-byte frames (0 to BG_IDLE_MAX idle beats apart) to a group of
+// BG_ENTRIES list entries that are all for port 2 with the ingress port excluded: each takes
+// one replicator cycle per entry and leaves no copy (DROP_EMPTY_GROUP), so the replicator is
+// busy with another port's frames while port 0's flow, without loading any egress port.
 // Checks: the scoreboard (every copy byte for byte, nothing lost: the run is not lossy); the
 // order check here: the scoreboard keeps unicast and replicated copies in separate order
 // lists, so this test checks arrival order itself, per egress port, queue and ingress port,
@@ -44,7 +44,7 @@ class ita_test_flood_order extends ita_test_base;
   localparam int unsigned BG_GROUP = 6;
   localparam int unsigned BG_BASE = 16;
   localparam int unsigned BG_ENTRIES = 16;
-  localparam int unsigned BG_IDLE_MAX = 24;
+  localparam int unsigned BG_IDLE_MAX = 8;
   localparam int unsigned SHOW_MAX = 10;
   int unsigned frames;
   ita_bridge_setup bs;
@@ -200,14 +200,18 @@ class ita_test_flood_order extends ita_test_base;
     base = env.drv[0].frames_sent;
     ph_lo[2] = env.next_id;
     background(frames);
-    for (int unsigned i = 0; i < frames; i++) begin
-      if (i % 2 == 0) void'(env.send(frame_to(next_unknown(), "flooded")));
-      else void'(env.send(frame_to(MAC_M, "to M")));
+    for (int unsigned i = 0; i < frames; i++) void'(env.send(frame_to(MAC_M, "to M", 64)));
+    // The flag cleared after a quarter of the frames, set again after half, cleared again
+    // after three quarters: two transitions from the replicator's path to the direct one.
+    for (int unsigned w = 1; w <= 3; w++) begin
+      string act;
+      if (w == 2) act = "set";
+      else act = "cleared";
+      wait_sent(base + w * frames / 4);
+      write_station(m_tbl, m_idx, station(MAC_M, w == 2), 1);
+      $display("%s: phase 2b: M's mirror flag %s after %0d frames of %0d had been sent", name, act,
+               env.drv[0].frames_sent - base, frames);
     end
-    wait_sent(base + 30);
-    write_station(m_tbl, m_idx, station(MAC_M, 1'b0), 1);
-    $display("%s: phase 2b: M's mirror flag cleared after %0d frames of %0d had been sent", name,
-             env.drv[0].frames_sent - base, frames);
     drain("phase 2b");
     ph_hi[2] = env.next_id;
   endtask
