@@ -138,6 +138,7 @@ $(foreach r,$(top_RUNS_lab), \
   $(eval top_ARGS_$(r)_lab := +verilator+coverage+file+$(BUILD)/test/top_lab/$(r).dat))
 
 # The longest runs, started first by make -j (the Makefile's TEST_FIRST): the Edge-switch's
-# dwrr is the longest chain of the suite (its build, then about 1.2 ms of simulated time).
-top_FIRST := edge/dwrr lab/dwrr edge/line_rate edge/line_rate_25g edge/reset_traffic \
+# dwrr is the longest chain of the suite (its build, then about 1.2 ms of simulated time);
+# queue_cells runs about 2 ms of simulated time, most of it two ports draining 2.3 MB each.
+top_FIRST := edge/dwrr edge/queue_cells lab/dwrr edge/line_rate edge/line_rate_25g edge/reset_traffic \
   edge/random_unicast edge/buffer_exhaust edge/driver edge/idle_latency
