@@ -298,7 +298,12 @@ class ita_test_queue_cells extends ita_test_base;
     while (!env.drivers_idle()) @(posedge env.crif.core_clk);
     repeat (500) @(posedge env.crif.core_clk);
     wait_pkts(q, pkts[q], where);
-    if (dropped != 0) check_mc_drops(q, where);
+    if (dropped != 0) begin
+      check_mc_drops(q, where);
+      // A frame whose every copy was dropped is released: its cells go back to the free
+      // lists one per cycle at best (the buffer manager chapter, "Freeing").
+      repeat (4 * ncell) @(posedge env.crif.core_clk);
+    end
     check_queue(q, where);
   endtask
 
