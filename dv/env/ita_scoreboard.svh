@@ -3,10 +3,9 @@
 //
 // add() takes the model's prediction for each offered frame: a drop with its reason, or the
 // list of its copies (ita_mdl_copy). Each copy predicted to leave is kept in the order list of
-// (egress port, queue, ingress port, replicated or not): frames from one ingress port to one
-// egress queue leave in arrival order, and the multicast replicator's copies reach each port
-// in frame order; the order between a unicast and a replicated flow is not kept (the
-// architecture chapter, "Ordering"), so the two are listed apart. egress() finds a received
+// (egress port, queue, ingress port): frames from one ingress port to one egress queue leave
+// in arrival order, unicast frames and the multicast replicator's copies alike (buffer
+// manager chapter, "Order"), so the two share one list. egress() finds a received
 // frame by its tag and the queue it left from by its dequeue: watch_deq() notes the queue of
 // every dequeue (the queue manager's dequeue response, through the probe) by egress port and
 // the descriptor's ingress timestamp, which names the frame (the packer starts at most one
@@ -223,7 +222,7 @@ class ita_scoreboard;
 
   // Order list of a copy: egress port, queue, ingress port, and whether the replicator made it.
   static function int unsigned okey(ita_mdl_copy c);
-    return (((c.port * 8 + c.queue) * 16 + c.parent.frm.src_port) * 2) + int'(c.mc);
+    return ((c.port * 8 + c.queue) * 16) + c.parent.frm.src_port;
   endfunction
 
   function void add(ita_mdl_expect x);

@@ -27,8 +27,8 @@ class ita_mdl_copy;
   int unsigned queue;
   int unsigned qid;
   int unsigned rep_idx;  // CK_GROUP: replication-list entry that made the copy
-  // Enqueued by the multicast replicator (every copy of a replicated frame): the order of
-  // such copies is kept per egress queue in frame order, not against unicast frames.
+  // Enqueued by the multicast replicator (every copy of a replicated frame); such copies keep
+  // arrival order with the unicast frames of their ingress port in each egress queue.
   bit mc;
   // What the copy's packet descriptor carries for the editor and the trap header
   ita_pkg::rewrite_t rw;
