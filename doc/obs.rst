@@ -129,7 +129,7 @@ TBL_OBS_WM (0x97), watermarks in cells:
 Data bits  Field        Meaning
 ========== ============ ===================================================================
 15:0       ``max``      highest occupancy seen since the last clear (or reset) (a queue's
-                        saturates at 32,767)
+                        saturates at 65,535)
 31:16      ``cur``      occupancy now (the value sampled in the cycle of the read)
 127:32     zero
 ========== ============ ===================================================================
@@ -284,10 +284,11 @@ manager) are registered once; each cycle every entry's ``max`` register takes th
 occupancy when it is larger, from the cycle in which ``i_init_done`` is high on (a unit's
 occupancy outputs during its init sweep are not those of traffic: without this gate the
 buffer's highest occupancy read 256 cells, the whole Lab-min buffer, before any frame in the
-top-level test ``driver``). The queue manager gives each queue's occupancy saturated at 32,767
-cells (chapter "Queue manager", Occupancy), so a queue's ``max`` and ``cur`` stop there:
-32,767 reads as 32,767 cells or more. That happens on the Edge-switch only; a Lab-min queue
-holds at most 8,256 cells.
+top-level test ``driver``). Each queue's occupancy comes from the queue manager's admission
+output (chapter "Queue manager", Occupancy) and is saturated at the field's maximum as it is
+registered, so a queue's ``max`` and ``cur`` are exact up to 65,535 and stop there: 65,535
+reads as 65,535 cells or more. That happens on the Edge-switch only; a Lab-min queue holds at
+most 8,256 cells.
 A read (or read and clear) of TBL_OBS_WM takes the entry's registers in the request cycle
 (``max`` including the registered occupancy of that cycle, that is the inputs up to the
 cycle before the request; ``cur`` the input of the cycle before the request); a clear writes

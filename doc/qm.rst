@@ -102,14 +102,14 @@ Function
   elaboration) and is exact at every reachable value. Each output is its count less the
   decrement of the cycle, saturated: ``o_q_cells`` and ``o_port_cells`` (``adm_cells_t``, 18
   bits), the buffer manager's admission occupancy, at ``qm_adm_sat(CFG)`` (Edge-switch
-  262,143; Lab-min 65,535, above every Lab-min count); ``o_q_cells_wm`` (``cell_cnt_t``, 15
-  bits), the observability unit's watermark occupancy and the ``TBL_QM_QUEUE`` cells field, at
-  32,767 (reached on Edge-switch only). In the response cycle one subtractor forms the low 15
+  262,143; Lab-min 65,535, above every Lab-min count), which the observability unit's
+  watermarks also take (saturated there at their 16-bit field's 65,535); the
+  ``TBL_QM_QUEUE`` cells field (15 bits) at 32,767 (reached on Edge-switch only). In the response cycle one subtractor forms the low 15
   bits of the decremented queue's count (and one its port's) from the dequeued packet's cell
   count, registered in stage 1; each count's one adder adds its operand (the enqueue's cells,
   the decrement's negative or their difference, formed once for all counts) into its register
   at the cycle's end, so no RAM output reaches a counter's adder in one cycle. Top-level nets:
-  ``q_cells`` and ``port_cells`` to the buffer manager, ``q_cells_wm`` to the observability
+  ``q_cells`` and ``port_cells`` to the buffer manager, ``q_cells`` also to the observability
   unit; the scheduler takes ``o_q_pkts`` only.
 * **Admission occupancy.** ``qm_adm_ref_max(CFG)`` is the largest operand that the buffer
   manager's admission (its chapter, "Enqueue stage and admission") compares with a queue's or
@@ -178,12 +178,8 @@ Interfaces
      - out
      - ``adm_cells_t [total_queues]``, ``adm_cells_t [all_ports]``
      - cells per global queue and per port, saturated at ``qm_adm_sat`` (Occupancy above),
-       registers less the decrement of the cycle (to BM's admission)
-   * - ``o_q_cells_wm``
-     - out
-     - ``cell_cnt_t [total_queues]``
-     - cells per global queue, saturated at 32,767, registers less the decrement of the cycle
-       (to OBS's watermarks)
+       registers less the decrement of the cycle (to BM's admission; per queue also to OBS's
+       watermarks)
    * - ``o_deq_hold``
      - out
      - 1
@@ -264,13 +260,14 @@ decrement of the packet count and one 15-bit add of the cell count's low bits (i
 bits are the register, one more or one less, both formed from the register, selected by the
 add's carry and the operand's sign, so the 22-bit count has the 15-bit add's carry path);
 the decremented queue's count (a 72-to-1 select and a 15-bit subtract from registers) onto
-``o_q_cells_wm`` and ``o_q_cells``, whose saturation is decided from the upper bits and an
+the table's cells field and ``o_q_cells``, whose saturation is decided from the upper bits and an
 8-bit compare of the low bits with the decrement (a packet has at most 144 cells), which
 settle before the subtract, so it adds no level after the subtract. Bits 17:15 of
 ``o_q_cells`` and ``o_port_cells`` are the register's, or one less (formed from the selected
 register in parallel with the subtract), selected by the subtract's borrow: one 2:1 select
-after the subtract on those three bits, then the output select; ``o_q_cells_wm`` takes the
-subtract's 15 bits.
+after the subtract on those three bits, then the output select; the table's cells field takes
+the subtract's 15 bits. The observability unit saturates the 18-bit occupancy to 16 bits in front
+of its input register (an OR of the two upper bits and a select; its chapter).
 
 RAMs
 ----
@@ -366,7 +363,7 @@ error is served, three after a ``TBL_QM_PD`` read.
    * - ``TBL_QM_QUEUE``
      - global queue id
      - ``qm_ta_queue_t``: bits 13:0 head, 27:14 descriptor after the head, 41:28 tail, 56:42
-       packets, 71:57 cells (``o_q_cells_wm``, saturated at 32,767). Pointers are meaningful
+       packets, 71:57 cells (the queue's count, saturated at 32,767). Pointers are meaningful
        where the packet count covers them (head and tail from 1, the descriptor after the
        head from 2). Served at once from the flops.
    * - ``TBL_QM_PD``
@@ -397,7 +394,7 @@ enqueue has a free descriptor, has cells, and at most the largest frame's, as ha
 decrement; free count within the pool; per queue packets within the pool; per queue and per port
 the next cell count equal to the exact sum and within ``qm_cells_max``, no decrement of more
 cells than held, each admission output the count less the cycle's decrement saturated at
-``qm_adm_sat`` and each watermark output the same saturated at 32,767; an empty queue holds no
+``qm_adm_sat`` and each queue's table cells field the same saturated at 32,767; an empty queue holds no
 cells; the head of a dequeued queue in exactly one place, none for a bypass; no
 two head-store writes of one queue in a cycle; at most one access per descriptor RAM bank and
 cycle, the write buffer within ``WB_D`` entries, no write past an older one to its bank; the

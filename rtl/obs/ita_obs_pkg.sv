@@ -68,9 +68,10 @@ package ita_obs_pkg;
     MCNT_QDROP = 2'd1   // copy dropped for its queue
   } mc_cnt_kind_e;
 
-  // Watermark entry (TBL_OBS_WM data bits 31:0): occupancy counts in cells
-  localparam int unsigned OCC_W = CELL_W + 1;
-  typedef cell_cnt_t occ_t;
+  // Watermark entry (TBL_OBS_WM data bits 31:0): occupancy counts in cells, each its 16-bit
+  // field's width (a queue's occupancy saturated at the field's maximum)
+  localparam int unsigned OCC_W = 16;
+  typedef logic [OCC_W-1:0] occ_t;
   localparam int unsigned WM_MAX_LSB = 0;
   localparam int unsigned WM_CUR_LSB = 16;
 

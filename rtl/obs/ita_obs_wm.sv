@@ -1,7 +1,8 @@
 // ita_obs_wm: occupancy watermarks of the observability unit (TBL_OBS_WM).
 //
-// Function: the occupancy in cells of every global queue (i_q_cells) and of the whole buffer
-// (i_buf_used) is registered once; every cycle each entry's highest occupancy takes the
+// Function: the occupancy in cells of every global queue (i_q_cells, saturated at the 16-bit
+// field's maximum; copies of a multicast frame can take a queue past it) and of the whole
+// buffer (i_buf_used) is registered once; every cycle each entry's highest occupancy takes the
 // registered one when it is larger, once i_en is high (every unit's init sweep done: the
 // occupancies of a unit in its sweep are not those of its traffic). A read (i_rd, entry i_idx: queue ids 0..NQ-1, NQ the
 // buffer) returns {occupancy now, highest} in the cycle after; with i_clr the highest is set
@@ -18,18 +19,18 @@ module ita_obs_wm
     localparam int unsigned NE  = NQ + 1,             // entries: queues, then the buffer
     localparam int unsigned EW  = idx_w(NE)
 ) (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
+    input  logic                i_clk,
+    input  logic                i_rst_n,
     // Watermarks follow the occupancy (every unit's init sweep done)
-    input  logic          i_en,
+    input  logic                i_en,
     // Occupancy in cells per global queue and of the whole buffer
-    input  occ_t [NQ-1:0] i_q_cells,
-    input  occ_t          i_buf_used,
+    input  adm_cells_t [NQ-1:0] i_q_cells,
+    input  cell_cnt_t           i_buf_used,
     // Read (and clear) of one entry; data in the next cycle
-    input  logic          i_rd,
-    input  logic          i_clr,
-    input  logic [EW-1:0] i_idx,
-    output logic [  31:0] o_rdata
+    input  logic                i_rd,
+    input  logic                i_clr,
+    input  logic       [EW-1:0] i_idx,
+    output logic       [  31:0] o_rdata
 );
 
   if (!cfg_check(CFG)) begin : g_cfg_error
@@ -38,17 +39,32 @@ module ita_obs_wm
   if (OCC_W > 16) begin : g_width_error
     $error("ita_obs_wm: an occupancy must fit a 16-bit field of the table data");
   end
+  if ($bits(adm_cells_t) < OCC_W || $bits(cell_cnt_t) > OCC_W) begin : g_occ_width_error
+    $error("ita_obs_wm: occupancy inputs do not fit the saturation to the field");
+  end
+
+  localparam int unsigned OCC_MAX = (1 << OCC_W) - 1;
 
   occ_t [NE-1:0] occ_r;  // registered occupancy
   occ_t [NE-1:0] max_r;  // highest occupancy since the last clear
   occ_t [NE-1:0] max_nxt;
   logic [  31:0] rdata_r;
 
+  // A queue's occupancy above the field's maximum reads as the maximum; the buffer's is at
+  // most CFG.NCELLS and fits (a_occ_range).
+  occ_t [NE-1:0] occ_in;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_occ_sat
+    assign occ_in[q] = (i_q_cells[q] > adm_cells_t'(OCC_MAX)) ? occ_t'(OCC_MAX) :
+        occ_t'(i_q_cells[q]);
+  end
+  assign occ_in[NQ] = occ_t'(i_buf_used);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occ_r <= '0;
     end else begin
-      occ_r <= {i_buf_used, i_q_cells};
+      occ_r <= occ_in;
     end
   end
 

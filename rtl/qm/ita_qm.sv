@@ -6,8 +6,7 @@
 // banked one-port descriptor RAM (ita_qm_desc) off the dequeue path. One enqueue and one
 // dequeue per cycle, forwarded when both hit one queue, an empty queue included. Each
 // descriptor gets the enqueue timestamp i_ts. Exports cells per queue and per port (exact
-// counts; outputs saturated at qm_adm_sat for the admission, per queue at 32,767 for the
-// watermarks). Serves TBL_QM_QUEUE and TBL_QM_PD; o_deq_hold asks for a cycle without a
+// counts; outputs saturated at qm_adm_sat, for the admission and the watermarks). Serves TBL_QM_QUEUE and TBL_QM_PD; o_deq_hold asks for a cycle without a
 // dequeue (a waiting descriptor read, once per access; the write buffer at its threshold).
 // Latency: dequeue request to o_deq_rsp QM_DEQ_LAT = 2 cycles; an enqueue in cycle c shows
 // in o_q_pkts, the cell outputs and o_pd_free in c+1 and can be dequeued in c; a dequeue's
@@ -37,11 +36,10 @@ module ita_qm
     output deq_rsp_t                           o_deq_rsp,
     // Queue status to the scheduler: packets enqueued and not yet requested
     output pd_cnt_t    [total_queues(CFG)-1:0] o_q_pkts,
-    // Occupancy in cells per queue and per port for the admission (saturated at qm_adm_sat),
-    // per queue for the watermarks (saturated at 32,767)
+    // Occupancy in cells per queue (admission, watermarks) and per port (admission), saturated
+    // at qm_adm_sat
     output adm_cells_t [total_queues(CFG)-1:0] o_q_cells,
     output adm_cells_t [   all_ports(CFG)-1:0] o_port_cells,
-    output cell_cnt_t  [total_queues(CFG)-1:0] o_q_cells_wm,
     // Dequeue hold to the scheduler: no dequeue request in the next cycle, please
     output logic                               o_deq_hold,
     // Events
@@ -226,7 +224,6 @@ module ita_qm
       .o_q_pkts    (o_q_pkts),
       .o_q_cells   (o_q_cells),
       .o_port_cells(o_port_cells),
-      .o_q_cells_wm(o_q_cells_wm),
       .i_ta_q      (ta_q),
       .o_ta_entry  (ta_queue)
   );

@@ -12,11 +12,12 @@
 //   3 or more: head moves on, the new packet is the tail.
 // Cells are added at the enqueue; a dequeued packet's cells (i_dec, two cycles after the
 // dequeue, from a register) are subtracted from the outputs in that cycle and from the count
-// registers at its end. Counts are exact (qm_cells_w bits); the admission's outputs saturate
-// at qm_adm_sat (above every operand of the admission), the watermarks' at 32,767.
+// registers at its end. Counts are exact (qm_cells_w bits); the outputs saturate at
+// qm_adm_sat (above every operand of the admission and the watermarks' 16-bit field), the
+// TBL_QM_QUEUE cells field at 32,767.
 // Latency: state updated at the end of the cycle of the request; o_q_pkts is registered;
-// o_q_cells, o_port_cells and o_q_cells_wm are the count registers less the decrement of the
-// cycle.
+// o_q_cells, o_port_cells and the table's cells are the count registers less the decrement of
+// the cycle.
 // Handshakes: none; one enqueue and one dequeue per cycle, without ready.
 module ita_qm_queues
   import ita_cfg_pkg::*;
@@ -49,12 +50,11 @@ module ita_qm_queues
     input  logic                                 i_dec_vld,
     input  qid_t                                 i_dec_q,
     input  logic         [           CELL_W-1:0] i_dec_ncells,
-    // Status: packets per queue; cells per queue and per port for the admission (saturated at
-    // qm_adm_sat), cells per queue for the watermarks and the table (saturated at 32,767)
+    // Status: packets per queue; cells per queue and per port for the admission and the
+    // watermarks (saturated at qm_adm_sat)
     output pd_cnt_t      [total_queues(CFG)-1:0] o_q_pkts,
     output adm_cells_t   [total_queues(CFG)-1:0] o_q_cells,
     output adm_cells_t   [   all_ports(CFG)-1:0] o_port_cells,
-    output cell_cnt_t    [total_queues(CFG)-1:0] o_q_cells_wm,
     // Table read
     input  qid_t                                 i_ta_q,
     output qm_ta_queue_t                         o_ta_entry
@@ -73,18 +73,18 @@ module ita_qm_queues
   localparam int unsigned FRAME_CELLS = qm_frame_cells(CFG);  // cells of the largest frame
   localparam int unsigned CELLS_MAX = qm_cells_max(CFG);  // largest count
   localparam int unsigned FCW = $clog2(FRAME_CELLS + 1);  // bits of a packet's cells
-  localparam cell_cnt_t SAT = '1;  // a watermark output at or above this shows this
+  localparam cell_cnt_t SAT = '1;  // a table cells field at or above this shows this
   localparam int unsigned ADM_SAT = qm_adm_sat(CFG);  // an admission output at or above this
   localparam int unsigned AW = $clog2(ADM_SAT + 1);  // bits of an admission output's value
   localparam int unsigned DW = (CW > AW) ? CW : AW + 1;  // a count with zeros above CW
-  localparam int unsigned WHW = DW - OW;  // bits of a padded count above a watermark output
+  localparam int unsigned WHW = DW - OW;  // bits of a padded count above a table cells field
   localparam int unsigned AHW = DW - AW;  // ... above an admission output
 
   // The operand of a count (enqueued cells less dequeued ones, each below 2^CELL_W) is a
   // two's complement of OW bits; the count's bits above OW change by one at most; CW bits
   // hold every count up to CELLS_MAX. The admission outputs' saturation is above every
   // operand of the admission and its value fits adm_cells_t; their low OW bits are the
-  // watermark output's.
+  // table cells field's.
   localparam bit CNT_OK = (OW == CELL_W + 1) && (FRAME_CELLS < (1 << CELL_W)) &&
       (CW <= 32) && ((64'(1) << CW) > 64'(CELLS_MAX)) && (FCW <= OW) && (AW > OW) &&
       (AW <= $bits(
@@ -127,6 +127,7 @@ module ita_qm_queues
   logic [NC-1:0] cnt_dec;  // ... gives back the decrement's cells this cycle
   adm_cells_t [NC-1:0] cnt_sat_adm;  // each count register, saturated at ADM_SAT
   cell_cnt_t [TQ-1:0] cnt_sat_wm;  // each queue's count register, saturated at SAT
+  cell_cnt_t [TQ-1:0] q_cells_tbl;  // each queue's cells for TBL_QM_QUEUE, saturated at SAT
   cnt_t [TQ-1:0] qcnt;
   cnt_t [NPA-1:0] pcnt;
   cell_cnt_t enq_cells;
@@ -292,7 +293,7 @@ module ita_qm_queues
   end
 
   // Each count register saturated for the outputs: at ADM_SAT (all ones in AW bits) for the
-  // admission, at SAT (all ones in OW bits) for the watermarks, from the bits above.
+  // admission, at SAT (all ones in OW bits) for the table cells field, from the bits above.
   for (genvar k = 0; k < NC; k++) begin : g_sat
     logic [DW-1:0] c;
 
@@ -308,7 +309,7 @@ module ita_qm_queues
   // cycle. One subtractor each on the low OW bits gives the low bits of the outputs and a
   // borrow; bits AW-1:OW of an admission output are the count's, or one less (formed from the
   // selected register in parallel) on a borrow: one 2:1 select of those bits after the
-  // subtractor. The count less the decrement d is below 2^W (W = OW: the watermark output;
+  // subtractor. The count less the decrement d is below 2^W (W = OW: the table cells field;
   // W = AW: an admission output) when the count's bits above W are 0, or 1 with the bits
   // below W less than d; d is below 2^FCW, so that compare takes FCW bits and settles before
   // the subtractor: the saturation adds no level after the subtractor but the output select.
@@ -333,7 +334,7 @@ module ita_qm_queues
         (d[FCW-1:0] < i_dec_ncells[FCW-1:0]));
   end
 
-  // The queue's watermark output takes the low OW bits of its admission output's difference.
+  // The queue's table cells field takes the low OW bits of its admission output's difference.
   assign wm_hi = dpad[0][DW-1:OW];
   assign dexact_wm = (wm_hi == '0) || ((wm_hi == WHW'(1)) && (dpad[0][OW-1:FCW] == '0) &&
       (dpad[0][FCW-1:0] < i_dec_ncells[FCW-1:0]));
@@ -341,8 +342,8 @@ module ita_qm_queues
   // A decremented count that does not fall below the saturation shows it, as its register
   // does.
   for (genvar q = 0; q < TQ; q++) begin : g_q_out
-    assign o_q_cells[q] = (dec_hit[q] && dexact_adm[0]) ? dsub_adm[0] : cnt_sat_adm[q];
-    assign o_q_cells_wm[q] = (dec_hit[q] && dexact_wm) ? dsub_adm[0][OW-1:0] : cnt_sat_wm[q];
+    assign o_q_cells[q]   = (dec_hit[q] && dexact_adm[0]) ? dsub_adm[0] : cnt_sat_adm[q];
+    assign q_cells_tbl[q] = (dec_hit[q] && dexact_wm) ? dsub_adm[0][OW-1:0] : cnt_sat_wm[q];
   end
 
   for (genvar p = 0; p < NPA; p++) begin : g_p_out
@@ -379,7 +380,7 @@ module ita_qm_queues
     o_ta_entry.nhead = pd_ptr_t'(nhead_r[i_ta_q[QIW-1:0]]);
     o_ta_entry.tail  = pd_ptr_t'(tail_r[i_ta_q[QIW-1:0]]);
     o_ta_entry.pkts  = pkts_r[i_ta_q[QIW-1:0]];
-    o_ta_entry.cells = o_q_cells_wm[i_ta_q[QIW-1:0]];
+    o_ta_entry.cells = q_cells_tbl[i_ta_q[QIW-1:0]];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -427,7 +428,7 @@ module ita_qm_queues
   // Every count (queues, then ports): the next value is the exact sum, within CELLS_MAX
   // (copies of a multicast frame count its cells once each, so a count may exceed the
   // buffer), and never below zero; each admission output is the count less the cycle's
-  // decrement, saturated at ADM_SAT, and each queue's watermark output the same saturated at
+  // decrement, saturated at ADM_SAT, and each queue's table cells field the same saturated at
   // SAT.
   for (genvar k = 0; k < NC; k++) begin : g_cnt_assert
     logic       [33:0] exact_nxt;  // a value below zero reads far above CELLS_MAX
@@ -437,10 +438,10 @@ module ita_qm_queues
     if (k < TQ) begin : g_q
       assign out = o_q_cells[k];
 
-      a_wm_out_sat :
+      a_tbl_cells_sat :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_q_cells_wm[k] == ((now >= 33'(SAT)) ? SAT : cell_cnt_t'(now)))
-      else $error("ita_qm_queues: watermark output of queue %0d is not its count saturated", k);
+          q_cells_tbl[k] == ((now >= 33'(SAT)) ? SAT : cell_cnt_t'(now)))
+      else $error("ita_qm_queues: table cells of queue %0d is not its count saturated", k);
     end else begin : g_p
       assign out = o_port_cells[k-TQ];
     end

@@ -197,7 +197,6 @@ module ita_esw
   // for the watermarks (QM), used cells of the buffer (BM)
   adm_cells_t    [     NQ_ALL-1:0] q_cells;
   adm_cells_t    [           NP:0] port_cells;
-  cell_cnt_t     [     NQ_ALL-1:0] q_cells_wm;
   cell_cnt_t                       buf_used;
   logic                            deq_hold;
   // Multicast BM <-> MCR
@@ -522,7 +521,6 @@ module ita_esw
       .o_q_pkts    (q_pkts),
       .o_q_cells   (q_cells),
       .o_port_cells(port_cells),
-      .o_q_cells_wm(q_cells_wm),
       .o_deq_hold  (deq_hold),
       .o_evt_enq   (evt.enq),
       .o_evt_deq   (evt.deq),
@@ -628,7 +626,7 @@ module ita_esw
       .i_evt        (evt),
       .i_ts         (ts),
       .i_deq_rsp    (deq_rsp),
-      .i_q_cells    (q_cells_wm),
+      .i_q_cells    (q_cells),
       .i_buf_used   (buf_used),
       .i_snap_req   (1'b0),
       .i_res_vld    (res_vld),

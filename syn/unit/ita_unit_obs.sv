@@ -23,8 +23,8 @@ module ita_unit_obs
     input  ts_t                            i_ts,
     input  deq_rsp_t                       i_deq_rsp,
     // Occupancy in cells per global queue and of the whole buffer (watermarks)
-    input  occ_t          [        NQ-1:0] i_q_cells,
-    input  occ_t                           i_buf_used,
+    input  adm_cells_t    [        NQ-1:0] i_q_cells,
+    input  cell_cnt_t                      i_buf_used,
     // Snapshot request pulse (from outside the unit; the capture buffer's is internal)
     input  logic                           i_snap_req,
     // Capture buffer: parse results (PRS to RSV), capture tap of the buffer manager, and its

@@ -29,7 +29,6 @@ module ita_unit_qm
     // hold to the scheduler
     output adm_cells_t [total_queues(CFG)-1:0] o_q_cells,
     output adm_cells_t [   all_ports(CFG)-1:0] o_port_cells,
-    output cell_cnt_t  [total_queues(CFG)-1:0] o_q_cells_wm,
     output logic                               o_deq_hold,
     // Events
     output cnt_evt_t                           o_evt_enq,
@@ -53,7 +52,6 @@ module ita_unit_qm
       .o_q_pkts    (o_q_pkts),
       .o_q_cells   (o_q_cells),
       .o_port_cells(o_port_cells),
-      .o_q_cells_wm(o_q_cells_wm),
       .o_deq_hold  (o_deq_hold),
       .o_evt_enq   (o_evt_enq),
       .o_evt_deq   (o_evt_deq),

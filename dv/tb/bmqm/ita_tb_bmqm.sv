@@ -109,7 +109,6 @@ module ita_tb_bmqm;
       .o_q_pkts    (q_pkts),
       .o_q_cells   (q_cells),
       .o_port_cells(port_cells),
-      .o_q_cells_wm(),
       .o_deq_hold  (vif.deq_hold),
       .o_evt_enq   (vif.evt_enq),
       .o_evt_deq   (vif.evt_deq),

@@ -25,7 +25,7 @@ module ita_tb_obs;
   always @(posedge clk) vif.cyc <= vif.cyc + 1;
 
   localparam int unsigned NQ = total_queues(CFG);
-  cell_cnt_t [NQ-1:0] q_cells;
+  adm_cells_t [NQ-1:0] q_cells;
   for (genvar q = 0; q < NQ; q++) begin : g_q_cells
     assign q_cells[q] = vif.q_cells[q];
   end
