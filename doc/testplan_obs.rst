@@ -104,7 +104,7 @@ snapshot   12 rounds (``+rounds``): events on every class and dequeues in every 
            refused in cycle 1. Then, quiet: COPY_BUSY 0, every entry of every counter table
            read as snapshot, live (exact, clear at random) and as snapshot again (unchanged
            by the clears); 260 requests one every other cycle (COUNT modulo 256). Then a
-           reset: an ``i_snap_req`` pulse during the init sweep is ignored, COUNT and TS 0,
+           reset: an ``i_snap_req`` pulse before ``o_init_done`` is ignored, COUNT and TS 0,
            snapshot reads zero; one more loaded round and the quiet check
 snapshot2  the same, another seed
 wm         20,000 cycles (``+cycles``): reads of every queue's and the buffer's entry, a third
@@ -257,7 +257,7 @@ Not covered
 * The watermark gate in the exact cycle ``i_init_done`` rises (occupancy held at zero around
   it), and reads while ``i_init_done`` is low (the chapter does not say whether the read's
   own compare is gated).
-* A CTRL write or a counter read during the init sweep (only the ``i_snap_req`` pulse is
+* A CTRL write or a counter read before ``o_init_done`` (only the ``i_snap_req`` pulse is
   tested there); simultaneous requests by write and pulse in one cycle.
 * Counter and status saturation of the tracer (2^32 records) and the capture buffer (0xFFFF
   not-recorded frames, 2^32 records): not reachable in a run of this length.

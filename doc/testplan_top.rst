@@ -69,9 +69,9 @@ Tests
        asserted one by one in random order under traffic, the drivers stopped at a frame
        boundary, the resets released in random order, init awaited, tables written again;
        then a last traffic phase
-     - no assertion fires; no frame from before a reset leaves after the init sweep (an
+     - no assertion fires; no frame from before a reset leaves after init done (an
        error, also in the tolerant windows); the last phase passes the scoreboard and the
-       counter check on its own (the sweep cleared the counters)
+       counter check on its own (the counter banks' init zeroed the counters)
    * - ``buffer_exhaust``
      - admission thresholds off on every queue (``ALPHA`` 0, ``RESERVE`` 0, read back against
        the model; at the reset state each queue's excess would be dropped by admission before

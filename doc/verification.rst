@@ -43,7 +43,7 @@ Structure
    the route list, commits by pointer swap)
 
 A test (``ita_test_*``, one per file) extends ``ita_test_base``: it builds the environment,
-drives the resets, waits for the init sweep, programs the tables through the register layer
+drives the resets, waits for init done (``STATUS.INIT_DONE``), programs the tables through the register layer
 and the model alike, sends traffic through ``ita_env::send()`` (which predicts each frame with
 the model and hands the prediction to the scoreboard), drains, reads the counters back and
 prints its verdict (``TEST PASSED`` or ``TEST FAILED``). Measured figures are printed as
