@@ -16,6 +16,8 @@ the cell shadow assertions), ``ita_bm_release.sv`` (return of cells: walk queue,
 counts, release queue, walker), ``ita_bm_align.sv`` (frame realignment),
 ``ita_bm_write.sv`` (cell collection, allocation, linking, frame records), ``ita_bm_arb.sv``
 (bank arbiter), ``ita_bm_rd.sv`` (cell read pipeline), ``ita_bm_admit.sv`` (join),
+``ita_bm_order.sv`` (order per source port between unicast frames and copies, `Hazards and
+how they are resolved`_, Order),
 ``ita_bm_enq.sv`` (enqueue stage: round robin, admission decision), ``ita_bm_adm_cfg.sv``
 (admission configuration and its tables), ``ita_bm_ref.sv`` (reference counts, final FIFO),
 ``ita_bm_walk.sv`` (the walker of cell chains), ``ita_bm_ta.sv`` (table access of the cells,
@@ -100,8 +102,10 @@ Function
   single queue and is counted on ``o_evt_drop_core`` only. The join takes one frame per cycle;
   it waits while its outcome cannot go on (enqueue stage busy with a request of the
   replicator, replicator's frame FIFO full, walk queue full; never on the release queue,
-  below), and a join drop also waits in a cycle in which the enqueue stage decides a unicast
-  request (the two drop sources share the event outputs; at most two cycles).
+  below), a unicast frame also while a frame of its source port that came before it is in the
+  replicator (`Hazards and how they are resolved`_, Order), and a join drop also waits in a
+  cycle in which the enqueue stage decides a unicast request (the two drop sources share the
+  event outputs; at most two cycles).
 * **Drops of the editor.** The editor's drop events (``i_evt_drop_ped``) pass to
   ``o_evt_drop_core`` in cycles without a BM drop; in a cycle with one,
   ``o_evt_drop_ped_busy`` is high and the editor holds its event. ``o_irq_exhausted`` and
@@ -125,7 +129,9 @@ enqueue per cycle, for the unicast frames of the join and for the copies of the 
 (``i_mc_copy``). It takes at most one request per cycle:
 
 * **Round robin.** When both the join's unicast request and a copy request wait, they take
-  turns (the one not taken last goes); a lone request goes at once. The unicast line-rate
+  turns (the one not taken last goes); a lone request goes at once. The two are then of
+  different source ports: a unicast frame does not request while a frame of its port is in the
+  replicator (`Hazards and how they are resolved`_, Order). The unicast line-rate
   target needs at most one request in 2 cycles on average (64-byte frames on eight ports:
   one frame per 2.1 cycles) and the multicast target 8 copies in 55 cycles, so each side keeps
   its rate.
@@ -161,7 +167,15 @@ enqueue per cycle, for the unicast frames of the join and for the copies of the 
   is the sum of all queues' reserves, kept in a register and updated on each write of
   ``TBL_BM_QADM``: the shared pool is the buffer less every reserve, used or not, so the
   shared pool never takes a reserved cell. A queue below its reserve is admitted whatever the
-  shared pool holds.
+  shared pool holds. QM's counts are exact and can exceed the buffer (copies of a multicast
+  frame count its cells once each); QM gives them (``adm_cells_t``, 18 bits) saturated at
+  ``qm_adm_sat`` (Edge-switch 262,143, above 8 x 16,384 and the largest reserve and limit,
+  32,767; Lab-min 65,535; chapter "Queue manager", Occupancy), so a saturated ``occ`` or ``pocc`` fails each
+  test as the exact one does and every decision is the exact count's, for every ``ALPHA``,
+  ``RESERVE`` and ``PLIM``. The stage adds and compares in 19 bits (the saturated count and
+  two forwarded frames), three more than a 15-bit count needs: one more level each way of the
+  carry tree in each add and in the reserve and port compares (the threshold compare had 18
+  bits), read from the structure, not synthesized.
 * **Reset state.** After reset every queue has ``ALPHA`` = 7 (alpha = 1) and ``RESERVE`` = 1
   cell, so ``RESERVE_SUM`` is the number of queues (Edge-switch 72 cells, Lab-min 20), and
   every port has no limit (``PLIM_EN`` = 0). Why these values:
@@ -313,8 +327,9 @@ Interfaces
      - QM's free packet descriptors
    * - ``i_q_cells``, ``i_port_cells``
      - in
-     - ``cell_cnt_t [total_queues]``, ``cell_cnt_t [all_ports]``
-     - QM's cells per global queue and per port (enqueued, not yet dequeued), for admission
+     - ``adm_cells_t [total_queues]``, ``adm_cells_t [all_ports]``
+     - QM's cells per global queue and per port (enqueued, not yet dequeued), saturated at
+       ``qm_adm_sat``, for admission
    * - ``o_buf_used``
      - out
      - ``cell_cnt_t``
@@ -551,8 +566,15 @@ Hazards and how they are resolved
 * **Descriptor credits.** The parser sends at most ``DESC_CREDITS`` descriptors without a
   credit back; the FIFO asserts that it never overflows.
 * **Order.** Frame records and descriptors are both in frame order; the join takes them in
-  pairs. Frames are enqueued in arrival order, so frames from one source to one queue keep
-  their order.
+  pairs, and the enqueue stage decides requests in the order it takes them. ``ita_bm_order``
+  counts per source port (the descriptor's ``src_port``) the frames handed to the replicator
+  whose last copy request the enqueue stage has not taken yet; a unicast frame waits at the
+  join while its port's count is not zero (a register: it goes in the cycle after that last
+  request at the earliest), and a frame handed over after a unicast frame of its port comes
+  after it. So frames from one ingress port to one egress queue leave in arrival order,
+  unicast frames and copies alike (a flooded frame and the next one forwarded, a mirrored or
+  copied frame and the next one without the flag). Frames of different source ports are not
+  kept in order: a unicast frame of another port may go before the replicator's copies.
 
 Read hold
 ---------
@@ -700,10 +722,13 @@ simulation only: no word position collected twice, a cell write finds every earl
 cell collected, a cell written before its word 3 only as a frame's last cell); a cell's last word
 taken only with its write or discarded; the join (source port, length); a drop descriptor
 carries a reason; the enqueue stage's round robin grants one request per cycle and only a
-waiting one; the reference count (`Multicast references`_); the release queue bound (never
-pushed full; live multicast frames plus queued releases within ``CFG.NCELLS``; an entry fits its
-widths); the wait bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free
-descriptor; one link writer and one push source per bank per cycle; the editor's event held
+waiting one; the order per source port (``ita_bm_order``: a count never wraps or goes below
+zero, no unicast frame taken while its port's count is not zero); the reference count
+(`Multicast references`_); the release queue bound (never pushed full; live multicast
+frames plus queued releases within ``CFG.NCELLS``; an entry fits its widths); the wait
+bounds (`Wait bounds`_); destination in range; an enqueue has cells and a free descriptor;
+the dynamic threshold at most 8 x the buffer's cells;
+one link writer and one push source per bank per cycle; the editor's event held
 while busy; the table-access response two cycles after service; the outcome of a read hold that
 the editor honoured (no read request in the cycle after it): a claiming link read served in that
 cycle, a claiming cell access in the cycle after, a claiming held write in the cycle after
@@ -713,7 +738,10 @@ served at its fixed latency, and the claim waits as it would without the hold, w
 that plays the editor without the hold sees. Simulation only (under ``ifndef SYNTHESIS`` because
 synthesis has no use for them): a shadow allocated bit per cell (no cell allocated twice, no
 cell freed twice, no read of a free cell); a count of the cycles since the last hold, apart from
-the gap counter (holds at least ``BM_HOLD_GAP`` cycles apart).
+the gap counter (holds at least ``BM_HOLD_GAP`` cycles apart); a shadow of the frames in the
+replicator with a sequence number per source port (copy requests of the shadow's head frame;
+no unicast frame taken with an earlier frame of its port in the shadow; each port's requests
+taken in arrival order).
 
 Known limitations
 -----------------
@@ -749,12 +777,37 @@ Known limitations
   buffer. Two RAMs of 256 bits per bank would halve that, at the cost of a read-modify-write
   for a table write of one quarter; not done in this revision.
 * No table access reads the reference RAM.
+* A unicast frame behind a frame of its own source port in the replicator waits at the join,
+  and the frames of every port behind it wait too: with the replicator otherwise idle, n + 2
+  cycles after a frame of n candidates (the replicator's pipeline and the take of the last
+  request). Traffic that mixes unicast frames and frames with copies on one port therefore
+  joins more slowly than the enqueue stage's one request per cycle; the line-rate target
+  (unicast only) and the multicast target (one port, copies only) have no such mix.
 
 Verification status
 -------------------
 
+The order per source port between unicast frames and copies (``ita_bm_order``, this
+revision):
+
+* ``make lint``: clean; ``make elab``, Lab-min only: clean. ``make test TB=bmqm``: Lab-min 15
+  of 16 runs passed, ``reserve`` failed as listed in the known issues (same message as
+  before this revision); Edge-switch 16 of 16 passed. ``make test TB=top CFG=lab``: 28 of 28 passed. Edge-switch, each run by its
+  make target: ``line_rate`` (20,000 frames, 0 drops, 33,688 core cycles), ``line_rate_25g``
+  (0 drops, 42,317 cycles), ``mc_target`` (0 ingress drops, 0 copies lost, 16,000 copies
+  delivered, 2,000 frames in 110,400 cycles), ``mc_random``, ``mc_random_s2``,
+  ``mc_random_mircpu``, ``trace_copies``, ``cap_join``: passed.
+* With the join's hold removed in a copy of the RTL (not in the project), ``bmqm`` Lab-min
+  ``mcast`` stops on ``a_uni_after_copies`` (a unicast frame of port 2 taken before the copies
+  of an earlier frame of its port): the bench's traffic reaches the case, and the shadow
+  assertion sees it.
+* Not run: the other Edge-switch top-level runs; coverage; formal proofs. No test of the
+  project's own sends the case of a unicast frame right behind a flooded frame of its port to
+  one queue and checks the order at the egress port.
+
 Whole-cell writes (both configurations one cell per bank address, Lab-min cells collected
-and written in one access) and the release queue of ``CFG.NCELLS`` entries (this revision):
+and written in one access) and the release queue of ``CFG.NCELLS`` entries (earlier
+revision):
 
 * ``make lint`` (Verilator ``-Wall`` and slang on both tops, Verible's format check of every
   file): clean. ``make elab``: clean on both configurations.

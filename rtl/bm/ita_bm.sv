@@ -36,8 +36,8 @@ module ita_bm
     // Queue manager: enqueue, free descriptors, occupancy
     output enq_req_t                             o_enq,
     input  pd_cnt_t                              i_pd_free,
-    input  cell_cnt_t    [total_queues(CFG)-1:0] i_q_cells,
-    input  cell_cnt_t    [   all_ports(CFG)-1:0] i_port_cells,
+    input  adm_cells_t   [total_queues(CFG)-1:0] i_q_cells,
+    input  adm_cells_t   [   all_ports(CFG)-1:0] i_port_cells,
     // Used cells of the buffer (watermarks)
     output cell_cnt_t                            o_buf_used,
     // Multicast replicator: frames, copy requests, results
@@ -509,6 +509,9 @@ module ita_bm
       .o_wq_push      (adm_wq_push),
       .o_wq           (adm_wq),
       .i_drop_block   (drop_block),
+      .i_m_take       (i_mc_copy.vld && o_mc_copy_rdy),
+      .i_m_last       (i_mc_copy.last),
+      .i_m_port       (i_mc_copy.pkt.src_port),
       .o_trc          (adm_trc),
       .o_evt_drop     (adm_drop),
       .o_evt_qdrop    (adm_qdrop),
