@@ -681,18 +681,29 @@ with an equivalence proof (``dv/mutants/equiv/<id>.sby``, run by ``dv/mutants/eq
 the same copy; every task must end ``PASS``) or a waiver (``dv/mutants/waivers.txt``, at most
 two, each with its reason).
 
-The proofs are SymbiYosys runs (``abc pdr``, unbounded) from a reset in the first cycle, each
-with the input rules its checker states; the RTL's own concurrent assertions are not read.
-``equiv.sh`` renames the module of the mutated copy (``<module>_gate``) so that one
-elaboration holds both. eqy was not used: its partitions start from any state, with no
-reset, and the survivors here differ only in reset values or in states that reset and the
-input rules exclude.
+The proofs are SymbiYosys runs from a reset in the first cycle, unbounded (``abc pdr``, or
+k-induction with ``smtbmc``), each with the input rules its checker states; the RTL's own
+concurrent assertions are not read. ``equiv.sh`` renames the module of the mutated copy
+(``<module>_gate``) so that one elaboration holds both. eqy was not used: its partitions start
+from any state, with no reset, and the survivors here differ only in reset values or in states
+that reset and the input rules exclude.
 
 * m01 (``ita_rsv_tables``, a table's second bound on the table-access index made ``<=``): an
   invariant of the module as written (``ita_mut_m01_inv.sv``), every input free: the access
   held, unless refused at capture, has its index below its table's size, so the two
   comparisons agree wherever they gate a RAM enable; with the capture check removed from a
   copy the property fails, as it must.
+* m03 (``ita_obs_cnt_bank``, the reset branch of the last-write valid removed): an invariant
+  of one bank as written (``ita_mut_m03_inv.sv``), every input free but for the bank's
+  access handshake: while the valid is low after a reset, the bank is in init, every entry
+  not copy-pending is the entry of an operation in S1 to S3, and an operation in S1 that does
+  not add to zero has an operation on its entry in S2 or S3, so the S1 base that the valid
+  selects is not used there; k-induction, one task for each distinct bank of Lab-min and the
+  Edge-switch (12). With an event's add-to-zero flag cleared, or the copy-pending flags reset
+  to zero, in a copy of the RTL, the property fails, as it must. The run ``obs/lab/random``
+  kills m03 on this RTL all the same, by the bank's assertion ``a_init_no_pred`` (the valid
+  powers up set, random initial state, and points at an entry the init walk takes first); the
+  proof decides it should that run stop catching it.
 * m13 (``ita_prs_in``, the open packet's word offset advanced without the tail packet in the
   word): the module as written against the mutated copy (``ita_mut_m13_miter.sv``), the
   record compared in every cycle and its tail slot while the tail packet is in the word, with
@@ -703,26 +714,30 @@ input rules exclude.
   original does; under the dispatcher's rules for grants, descriptor credits and next-cell
   pointers (a pointer only as the answer to a granted read that asked for one); without the
   pointer rule the property fails at the second cycle.
-* m28 (``ita_obs_snap_copy``, the walk's reset value 1): the module as written against the
-  mutated copy (``ita_mut_m28_miter.sv``), every output compared, the copy index while a copy
-  is proposed, depths 16 and 12.
 
 A check of the checkers: the m13 miter run on the copy of m20 (another fault of the same
-module, killed by its test) and the m28 miter on the copy of m12 fail, as they must. m03 (a
-counter bank's last-write valid without its reset branch, cleared by the init sweep) is
-waived with its reason: a two-copy miter of one bank under the unit's sweep did not decide
-within 15 minutes.
+module, killed by its test) fails, as it must. No mutant is waived (``dv/mutants/waivers.txt``
+lists none).
 
-Run as a whole on the joined RTL of this release (``make mutants`` as the last stage of
-``.ci/run``, on a clean clone with an empty HOME, four at a time, 495 s): 30 rows applied, 25
-killed by their tests, 4 surviving and proved equivalent (m01, m13, m18, m28), 1 waived (m03);
-``mutants: PASS``. Two rows followed the common table-access front end: m01's statement was
-rewritten in place (the captured index is the cell's field ``ta.idx``), so the row holds it as
-it reads now and its invariant proof reads the cell's names (both tasks pass); m17's statement
-(the editor's table-access response valid) moved into the common cell, so the row was redrawn
+Three rows followed rewrites of their statements. m01's statement was rewritten in place (the
+captured index is the common table-access front end's field ``ta.idx``), so the row holds it
+as it reads now and its invariant proof reads the front end's names. m17's statement (the
+editor's table-access response valid) moved into the common front end, so the row was redrawn
 from ``rtl/ped/ita_ped.sv`` as the table's header says (the reset value of the transmit
-underrun event), and the run ``ped/lab/reset`` kills it. A row whose old text is no longer
-found exactly once fails the target until it is redrawn.
+underrun event), and the run ``ped/lab/reset`` kills it. m12 and m28 (the reset values of the
+copy-pending flags and of the background walk in ``ita_obs_snap_copy``) were rewritten in
+place when the counter banks' init moved into the banks (reset now sets every flag and starts
+the walk), so the rows hold ``pend_r <= '1;`` and ``walk_r <= 1'b1;``, each faulted to the
+other value as before; ``top/lab/counters`` kills both (m12: counter values from the RAMs'
+unknown words read as counts; m28: the assertion ``a_idle_after_walk``, entries left
+pending with the walk stopped). A row whose old text is no longer found exactly once fails
+the target until it is redrawn or rewritten.
+
+Run on the RTL of this revision (``make mutants BUILD=... MUTANT_JOBS=2`` in a work tree,
+after the 18 named runs had passed unmutated in the same ``BUILD``, two at a time with
+``ccache``, on a loaded machine, 1,041 s): 30 rows applied, 27 killed by their tests, 3
+surviving and proved equivalent (m01, m13, m18), none waived; ``mutants: PASS``. Not run so:
+``make mutants`` as the last stage of ``.ci/run`` on a clean clone.
 
 What this environment does not do yet
 -------------------------------------
