@@ -203,7 +203,7 @@ RAM address
 RTL: snapshot   snapshot  a snapshot read of a still-pending entry answered from the        KILLED
 RAM always                snapshot RAM (Lab-min and Edge-switch)
 RTL: TS         snapshot  TS taken as ``i_ts`` - 1                                          KILLED
-RTL: sweep      snapshot  a request during the init sweep not ignored                       KILLED
+RTL: init gate  snapshot  a request before ``o_init_done`` not ignored                      KILLED
 RTL: COPY_BUSY  snapshot  COPY_BUSY without the request cycle                               KILLED
 RTL: WM clear   wm        a clear writes zero instead of the occupancy                      KILLED
 RTL: WM read    wm        a read without the registered occupancy of its cycle              KILLED
