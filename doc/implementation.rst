@@ -36,15 +36,14 @@ How the figures are made
    ``$(BUILD)/flow/edge/sta``. The target fails on a missing unit or top netlist, a missing
    statistics figure, a missing report or section, and a negative worst slack. Logic is not
    optimized across unit boundaries (each unit is synthesized against its own port delays of
-   20 percent of the period, the assembled timing uses the real neighbours). The earlier
-   whole-design synthesis in one run (every unit kept as a module) took 2 hours 42 minutes,
-   and its hierarchical variant was stopped after 2 hours 10 minutes in the ABC mapping of
-   the buffer manager (section "Edge-switch"); one run for the whole Edge-switch is no longer
-   a make target.
+   20 percent of the period, the assembled timing uses the real neighbours).
 ``make synth-lab``
    The same synthesis, per-unit table and timing report for Lab-min (``syn/lab/config.mk``;
-   the timing step alone is ``make synth-lab-sta``, reports under ``$(BUILD)/flow/lab/sta``);
-   the target fails when a unit is past 40,000 cells, after the timing step.
+   the timing step alone is ``make synth-lab-sta``, reports under ``$(BUILD)/flow/lab/sta``),
+   in one flow run with every unit kept as its own module (``syn/keep_units.tcl``); the target
+   notes a unit past the 40,000 cells aimed at and fails when a unit is past 60,000 (the size
+   up to which a unit is laid out alone), after the timing step, and on a negative worst
+   slack.
 ``make synth-unit UNIT=<unit> [UNIT_STEP=<step>] [ITA_CFG=lab]``
    One unit alone in the Edge-switch configuration, or in Lab-min with ``ITA_CFG=lab``
    (``syn/unit/config.mk``, top ``syn/unit/ita_unit_<unit>.sv``, constraints
@@ -62,6 +61,13 @@ How the figures are made
    count, every signal net with a routed wire, and the worst setup and hold slack at each of
    the corners ``WC`` (slow) and ``BC`` (fast), with propagated clocks and the parasitics the
    final report extracted. The target fails on any violation and on a missing file or figure.
+   The clock-tree and global-route steps' hold repair may insert delay buffers up to the
+   unit's instance count (``syn/unit/hold_repair.tcl``, the flow's repair with
+   ``-max_buffer_percent 100`` instead of the resizer's default of 20 percent): the ports'
+   minimum delay of 0 makes every input path into a register that is shorter than the unit's
+   clock insertion delay a hold violation, and on a small unit with many RAM macros the
+   buffers that fix them pass the default limit, at which the resizer stops the flow. The
+   buffers count in every figure of the layout.
 
 ``make gls``
    The gate-level test of Lab-min: the netlist that ``make synth-lab`` leaves in its result
@@ -99,8 +105,11 @@ What a step's figure means:
 after synthesis (``make synth``)
    Cell delays with pin loads, no wire delay, ideal clocks and no buffering: a net with many
    loads has the slew of one gate driving every pin. The reset trees are not timed in this
-   report (paths from a reset input or from a register whose name holds ``rst``); every path
-   line gives the largest fanout on its path, so that an unbuffered net can be told.
+   report: the paths from the reset input ports and from the flip-flops of the reset
+   synchronizers, found by structure (the only flip-flops with an asynchronous clear, as house
+   style allows it only in ``ita_reset_sync``; each is checked to be one, else the script
+   stops) and listed in ``timing.rpt``; every other path is timed. Every path line gives the
+   largest fanout on its path, so that an unbuffered net can be told.
 ``floorplan``
    After synthesis and the floorplan's timing repair (gate sizing and pin swaps), before
    placement; high-fanout nets are not yet buffered, so the nets to the RAM macros' pins show
@@ -127,10 +136,15 @@ Settings shared by every run
 * ``CORNER = WC`` (slow libraries for synthesis and setup), ``CORNERS = WC BC``,
   ``CORE_UTILIZATION = 40``, ``PLACE_DENSITY = 0.55``, ``MACRO_PLACE_HALO = 2 2``, no adder
   map file.
-* Constraints: the clocks of the specification, asynchronous to each other; every data port
-  with an input or output delay of 20 percent of its domain's period (a path from an input
-  through logic to an output of a unit has 60 percent of the period; in a unit alone the
-  control unit's register bus and ``o_irq`` belong to the control clock); the clock-domain
+* Constraints: the clocks of the specification, asynchronous to each other, each with a clock
+  uncertainty of 50 ps for setup and 25 ps for hold (the source's jitter and the skew
+  between the clock trees of units laid out one by one); every data port with a maximum input
+  or output delay of 20 percent of its domain's period (a path from an input through logic to
+  an output of a unit has 60 percent of the period; in a unit alone the control unit's
+  register bus and ``o_irq`` belong to the control clock) and a minimum delay of 0 (an input
+  may change at the clock edge itself, so that hold at a unit port depends on the unit's
+  placement and clock tree); every data input driven by the platform's synthesis driver cell
+  (``BUFx2``), every output loaded by the inputs of four of them (2.03 fF); the clock-domain
   crossings as :doc:`integration` gives them (maximum delay, data path only, on the
   synchronizer inputs, the handshake data and the flop storage of the gray-pointer FIFOs;
   false path to the reset synchronizers' asynchronous pins), each exception with its reason
@@ -146,10 +160,8 @@ Settings shared by every run
   instance and tile index, in shelves with the placement halo and a 4 um channel each, the
   remaining core height spread evenly between the shelves; the flow's macro placer then finds
   every macro placed and does nothing. The macro placer places the macros of the other units.
-  Reason: on the queue manager (704 macros, commit 5a8e4fb) the floorplan's repair worked
-  for 9 minutes on the unbuffered macro nets without progress (worst slack -10,036 to
-  -9,676 ps over 970 iterations) and the macro placer gave no result in 17 minutes, like the
-  exact-match engine's macro placement in the earlier runs (below). The array is not
+  Reason: on units with hundreds of macros the floorplan's repair made no progress on the
+  unbuffered macro nets and the macro placer gave no result in 17 minutes. The array is not
   optimized for wire length; its figures are those of a plain regular placement.
 
 Lab-min per unit

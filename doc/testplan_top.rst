@@ -443,7 +443,7 @@ Tests
        frames and copies of the replicator alike (the architecture chapter, "Ordering and flow
        control"): no copy of a later frame leaves before a copy of an earlier frame of its
        list, checked by the test from the frames each port had delivered before each copy
-       (the scoreboard keeps the two kinds in separate order lists); every inversion counted
+       (the scoreboard checks the same order in its order lists); every inversion counted
        per phase (``MEASURE flood_order_inversions``, asserted 0), those within one flow
        apart; every copy byte for byte, none lost (not lossy); D's frames decided both flooded
        and unicast, M's both mirrored and not (else the write did not land while frames
@@ -1101,38 +1101,36 @@ setup and counter read-back of the Edge-switch runs (the AXI4-Lite master's rand
 the number of data words read per counter); idle MAC drivers that do not drive their idle
 values again in every cycle.
 
-Drops before init done and inject frames that end in their header (this revision)
----------------------------------------------------------------------------------
+Drops before init done, inject frames that end in their header, order and queue cell counts
+--------------------------------------------------------------------------------------------
 
 ``early_drops`` and ``inject_runt`` are written from the integration chapter ("Resets"), the
 ingress chapter (frame checks, "CPU inject header"), the observability chapter's counters and
-the register chapter (IRQ_STATUS); the model gained the drop of MAC frames before init done
-(``ita_mdl_switch::init_done``) and inject frames cut inside their header
-(``ita_frame::inj_cut``, sent so by the CPU agent). Run on the RTL as it stands (single runs,
-``make BUILD=... build/.../test/top_<cfg>/<run>.result``, and by hand with the error limit
-raised to see every check):
+the register chapter (IRQ_STATUS); the model drops MAC frames before init done
+(``ita_mdl_switch::init_done``) and sends inject frames cut inside their header
+(``ita_frame::inj_cut``). ``flood_order`` and ``queue_cells`` are written from the
+architecture chapter ("Ordering and flow control"), the buffer manager chapter ("Order",
+admission), the queue manager and register chapters (TBL_QM_QUEUE) and the observability
+chapter (TBL_OBS_WM). Each of these runs fails on the RTL without the mend it was written
+for and passes with it:
 
-* ``early_drops``: fails in both configurations. The ingress drops of the frames whose last
-  beat comes during the counter sweep are not counted (the counter bank's assertion
-  ``a_no_evt_in_sweep`` fires, and the registered run stops at its error limit). With the
-  limit raised: Lab-min phase 1 ``DROP_RX_DISABLED`` 69 of 76 frames (12,988 of 14,695 bytes),
-  phase 2 67 of 82; Edge-switch 438 of 549 and 419 of 535; in every phase IRQ_STATUS, the
-  ``evt_lost`` flags and every other counter equal the model's, and a STATUS read after the
-  early traffic showed INIT_DONE 0 (Lab-min 860 and 829 core cycles after the release,
-  Edge-switch 2,594 and 2,588). 75 s (Lab-min) and 213 s (Edge-switch) of wall time.
-* ``inject_runt``: fails in both configurations: phase A ``DROP_RUNT`` 0 where the model has
-  8 packets and 0 bytes, IRQ_STATUS 0 where the model has ING_DROP; phase B (the controls)
-  ``DROP_INJECT_HEADER`` 8 packets 0 bytes and the 8 short payloads as ``DROP_RUNT`` (Lab-min
-  273 bytes, Edge-switch 181) equal the model's. 20 to 113 s (Lab-min, by load) and 173 s
-  (Edge-switch).
-* A copy of the RTL under the build folder (not in the project) with two stand-in changes,
-  the ingress frame writer taking a last header beat as the frame's end and the ingress drop
-  events held in their counting slots until the observability unit's sweep is done: both
-  runs pass in Lab-min (``early_drops`` 76 of 76 and 82 of 82 frames, ``inject_runt`` 8
-  runts of 0 bytes, every counter and IRQ_STATUS equal to the model's). These stand-ins are
-  not the repairs, which are made elsewhere; they show that the runs pass once the frames
-  are counted as the chapters say.
-* ``make test TB=top CFG=lab JOBS=2`` with the model change: the 28 earlier runs pass, the
-  two new runs fail as above (28 passed, 2 failed; 28 min wall). The Edge-switch's earlier
-  runs were not run with the model change (for every frame that they send, ``ing_bytes`` is
-  the frame's length as before and ``init_done`` stays 1).
+* ``early_drops`` (both configurations): without the counter banks' init while counting, the
+  drops of frames whose last beat comes before the banks' init ends are not counted (Lab-min
+  phase 1 ``DROP_RX_DISABLED`` 69 of 76 frames, phase 2 67 of 82; Edge-switch 438 of 549 and
+  419 of 535); with it every frame is counted once and every counter equals the model's.
+* ``inject_runt`` (both): without the aggregator's end of a frame on a header beat,
+  ``DROP_RUNT`` stays 0 where the model has 8 packets and 0 bytes and IRQ_STATUS.ING_DROP
+  stays 0; with it both equal the model's.
+* ``flood_order`` (both): without the join's wait for the replicator, unicast frames leave
+  before the copies of earlier frames of their ingress port (Edge-switch 76 inversions over
+  the four phases, 5 of them within one flow; Lab-min 9, only in the phases where another
+  port keeps the replicator busy: phase 1 alone gave none in seven seeds on Lab-min); with
+  it 0.
+* ``queue_cells`` (Edge-switch): without exact counts the queue manager's range assertions
+  fire at frame 14, TBL_QM_QUEUE and the watermarks read the wrapped count and the probe
+  copies are admitted; with exact counts and a 15-bit watermark path the watermark read
+  32,767 for 36,096 cells; with the watermarks taking the admission occupancy every check
+  passes.
+
+Results on this revision: the lines of these runs in ``make test TB=top`` (both
+configurations, in ``.ci/run``).
