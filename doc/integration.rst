@@ -131,9 +131,11 @@ on the Lab-min netlist of ``make synth-lab`` (chapter "Implementation", section
 Synthesis and layout
 --------------------
 
-``syn/ita_esw.sdc`` defines the clocks (core 1,600 ps, ports 2,560 ps, control 5,000 ps) and
-puts an input or output delay of 20 percent of the period on every data port against its own
-clock. The domains are asynchronous to each other and are not cut by clock groups: every
+``syn/ita_esw.sdc`` defines the clocks (core 1,600 ps, ports 2,560 ps, control 5,000 ps), each
+with a clock uncertainty of 50 ps for setup and 25 ps for hold, and puts on every data port,
+against its own clock, a maximum input or output delay of 20 percent of the period and a
+minimum of 0; data inputs are driven by ``BUFx2``, outputs loaded by four of its inputs. The
+unit constraints (``syn/unit/ita_unit.sdc``) follow the same rules. The domains are asynchronous to each other and are not cut by clock groups: every
 crossing is one of the common cells, and the constraints find them by their register names:
 
 * the first flop of every two-flop synchronizer (``ita_sync_2ff`` register ``meta_r``, in

@@ -784,68 +784,22 @@ Assertions
 Size per configuration
 ----------------------
 
-Lab-min, ``make synth-unit UNIT=obs UNIT_STEP=synth ITA_CFG=lab`` (the flow's synthesis
-statistics as ``syn/unit/summary.sh`` prints them; cells with RAM macros, area in um2 of cells
-and macros without halo):
-
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Cells
-     - Flip-flops
-     - Macros
-     - Area
-   * - Slot banks of 4 words in the tracer, counter and capture metadata RAMs of their
-       entries' depth
-     - 196,518
-     - 31,300
-     - 59
-     - 33,450.0
-   * - Stage banks in the tracer ("Packet tracer", Record RAM), counter, snapshot and
-       capture metadata RAMs of at least 32 words ("RAMs")
-     - 116,299
-     - 15,955
-     - 98
-     - 28,631.7
+This revision's RTL (the flow's synthesis statistics; cells with RAM macros, area in um2 of
+cells and macros without halo): Lab-min, in ``make synth-lab`` (each unit its own module),
+112,473 cells, 16,011 flip-flops, 98 macros, 28,443.4 um2; Edge-switch, in ``make synth``
+(the unit in its own flow run), 217,154 cells, 28,351 flip-flops, 155 macros, 55,416.0 um2.
+The tracer keeps slot banks on the Edge-switch and stage banks on Lab-min ("Packet tracer",
+Record RAM); counter, snapshot and capture metadata RAMs of at least 32 words are
+register-file tiles.
 
 The specification's limit for a Lab-min unit laid out alone is 60,000 cells after synthesis
 (40,000 aimed at; chapter "Implementation: synthesis, timing and layout"): OBS is past it by
-56,299 cells. Where the cells are, from a synthesis of the unit to generic gates that keeps
-each gate's source line (run outside the make targets; shares of that netlist's gates, not
-flow cells): the twelve counter banks with their snapshot-copy flags about 55 %, the capture
-buffer about 16 %, the unit's access path, result registers and sums about 9 %, the
-watermarks about 6 %, the tracer about 6 %, the histogram front end about 2 %, gates
-without a source line about 5 %. None of these figures has a timing figure
-(``UNIT_STEP=synth`` has none). Edge-switch, ``make synth-unit UNIT=obs UNIT_STEP=synth``
-on this RTL: 217,985 cells, 28,191 flip-flops, 155 macros, 55,368.6 um2 (its tracer keeps the
-slot banks; its counter RAMs of the port and maintenance banks are now 32 words); the RTL
-before these changes was not synthesized in the Edge-switch configuration, so there is no
-figure to compare.
-
-These figures are of the RTL before the banks' init ("Init") replaced a unit-wide sweep that
-wrote one address per cycle; the present RTL has not been synthesized. Counted from the RTL
-(not a synthesis figure), the change adds per bank two flip-flops (the init state and the
-zero-base flag in S1) and one gate per bit of the RAM word (the zero base), and removes the
-unit's 11 sweep flip-flops with their incrementer, per bank the sweep's selection of the write
-address and data of both RAMs (one gate per bit of each word) and the sweep's clear of the
-three per-entry flag sets; no RAM bit changes. In Lab-min that is 25 flip-flops and about
-1,450 gates added against 11 flip-flops and about 4,100 gates removed (Edge-switch about
-6,200 removed), so by this count the unit does not grow.
-
-Why the counter banks are not merged into fewer, shared update pipelines on Lab-min: this
-chapter counts every class at one event per cycle, each in its own bank ("Event path and its
-bound"), and fixes the cycle in which an access issues from the events of its own bank
-("Hazards", slots). The unit bench (``make test TB=obs``) checks both in Lab-min as in
-Edge-switch: an event on every source in every cycle for longer than TA_TIMEOUT (run
-``starve``), events on every class at once (``snapshot``), and the exact issue cycle of each
-access by the per-bank slot rules (``deferred``, ``worst_latency``). A pipeline shared by
-several classes counts fewer events per cycle than those classes offer in these runs, so no
-FIFO in front of it can be shown never to overflow there, and its accesses would issue in
-other cycles. A merge needs first a statement of each class's event rate in Lab-min, derived
-from its source, in place of one event per cycle, and the bench's Lab-min event densities and
-slot model changed to it; neither is part of this chapter. Even then the parts outside the
-counter banks (about 45 % above) stay.
+52,473 cells. Where the cells are, from a synthesis of an earlier RTL of the unit to generic
+gates that keeps each gate's source line (run outside the make targets; shares of that
+netlist's gates, not flow cells): the twelve counter banks with their snapshot-copy flags
+about 55 %, the capture buffer about 16 %, the unit's access path, result registers and sums
+about 9 %, the watermarks about 6 %, the tracer about 6 %, the histogram front end about 2 %,
+gates without a source line about 5 %. None of these figures has a timing figure.
 
 Known limitations
 -----------------

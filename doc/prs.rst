@@ -595,12 +595,10 @@ Every concurrent assertion is disabled in reset.
 Known limitations and open points
 ---------------------------------
 
-* Timing was measured on the parser alone (implementation chapter, ``make synth-unit
-  UNIT=prs``): the shipped Edge mask meets 625 MHz at the slow corner after placement (worst
-  slack +118.8 ps), clock-tree synthesis (+0.5 ps, on the ``o_rdy`` output path against its
-  20 percent output delay; +104 ps register to register) and global routing (+42.1 ps);
-  detailed routing and the whole design were not run. ``o_rdy`` to ING is a combinational
-  path whose full budget only a whole-design run shows.
+* Timing of the parser: chapter "Implementation: synthesis, timing and layout" (the
+  Lab-min layout and the Edge-switch timing after synthesis). ``o_rdy`` to ING is a
+  combinational path whose full budget only a whole-design run shows (``make synth-sta``
+  reports it as a named crossing).
 * The record carries both slots' full result fields at every registered boundary (about
   2,100 bits per boundary); fields that a stage does not yet write are constant and should be
   removed by synthesis; the remaining area has not been measured.

@@ -110,12 +110,16 @@ ped obs ctl` and the common cells) each unit against an independent model.
   thresholds (power-of-two fraction of the free buffer) with reserves and per-port limits for
   frames and every copy, on from reset (alpha 1 and a reserve of one cell on every queue, the
   buffer manager chapter's reset state), fixed wait bounds of held writes and of the walker
-  (asserted).
+  (asserted); arrival order per ingress port and egress queue between unicast frames and
+  replicated, mirror and CPU copies (a unicast frame waits at the join while an earlier frame
+  of its ingress port is in the replicator).
 - Multicast replicator: replication lists walked one candidate per cycle in frame arrival
   order, per-copy tag operation and egress VID, mirror and CPU copies, per-copy admission,
   its counters.
 - Queue manager: per-queue lists for every port's queues, one enqueue and one dequeue per
-  cycle with same-queue forwarding, enqueue timestamps, occupancy in packets and cells,
+  cycle with same-queue forwarding, enqueue timestamps, occupancy in packets and cells
+  (exact at every reachable count, multicast copies included; saturated where a consumer or
+  table field is narrower, wide enough for every admission compare),
   bounded descriptor reads under a dequeue every cycle; each queue's head packet in a head
   store, so that the dequeue answers without waiting on the banked descriptor RAM.
 - Scheduler: token-bucket shapers per queue and per port, strict-priority group over a DWRR
@@ -128,7 +132,9 @@ ped obs ctl` and the common cells) each unit against an independent model.
   enable; every frame counted at the transmit side from a record crossing back from the port
   clock (sent, or aborted: known bad or cut by a port-clock reset, counted as drops).
 - Observability: 64-bit counters per port and direction, per queue, per drop reason, per
-  replicator and exact-match event, atomic snapshot read by table access while counting
+  replicator and exact-match event, counting from the first cycle after reset (each bank
+  initializes its entries while it counts, so the drops of frames that arrive before init
+  done are counted), atomic snapshot read by table access while counting
   goes on, per-queue and buffer-wide watermarks (read and read-and-clear), eight-bin latency
   histograms per queue with programmable edges; capture buffer (match and mask over parsed
   fields and the decision, the first 128 bytes and the metadata of each matching frame,
@@ -193,58 +199,47 @@ targets are the requirements' figures.
 | watermarks and latency histograms exact at the top level | congested random traffic, pause, incast, programmed bin edges, reads, read-and-clear and snapshots under traffic | every queue's watermark and every bin equal to the model's, computed from its own cycle counts of the queue manager's enqueues and dequeues, both configurations | `make test TB=top`, run `obs_exact` |
 | packet tracer without lost records | traced frames of the most copies (every port, mirror, CPU) back to back | every record equal to the model's, none lost, both configurations | `make test TB=top`, run `trace_copies` |
 | packet tracer and capture buffer against the model | traced frames of every kind; trigger conditions under random traffic | every record and every entry read back equal to the model's (Edge-switch capture: 1,232 entries) | `make test TB=top`, runs `trace`, `capture` |
-| deliberate test bugs caught | thirty one-line faults drawn once from the units' RTL (m17 redrawn), each applied to a copy and run against its test | 25 caught by their tests; 4 survivors proved equivalent (m01, m13, m18, m28, SymbiYosys from reset); 1 waived (m03); 495 s with 4 at a time | `make mutants` (after `make test`) |
-| line and branch coverage of the RTL at least 90 %, in every unit and overall, and the test plan's cover points | every run of `make test` in both configurations (335 runs; the known failing run writes no data) | lines 98.7 %, branches 97.6 % over the RTL; every unit at 90 % or more but the resolver's branches, 88.3 % (a listed shortfall: no run writes table data that its checks refuse); the flow hash not reached by any run (excluded, its bench owed); 9 of 9 cover points hit | `make test COV=1`, then `make coverage` (both in `.ci/run`) |
-| parser at 625 MHz, ASAP7 slow corner | setup slack of the parser alone | +107.5 ps after placement | `make synth-unit UNIT=prs UNIT_STEP=place` |
-| action resolver at 625 MHz, ASAP7 slow corner | setup slack of the resolver alone, Edge-switch | +189.0 ps after placement (before this release's change: -58.2 ps); the run predates the port table's write-enable bound, which was not placed | `make synth-unit UNIT=rsv UNIT_STEP=place` |
-| Lab-min units at most 60,000 cells after synthesis (40,000 aimed at) for the unit-by-unit layout | each unit alone, the RTL of this release | exact match 36,724 (was 49,866); queue manager 42,451 (was 17,316: head store and descriptor write buffer); observability 116,299 (was 196,518: missed); new units alone: ACL 40,410, flow hash 27,383; aggregator 39,478, editor and dispatcher 39,695, buffer manager 37,815 as measured before this release's refactors | `make synth-unit UNIT=<unit> UNIT_STEP=synth ITA_CFG=lab` |
-| Edge-switch units on RAM macros | each unit alone | exact match 72,325 cells, 322 register-file macros (was 94,183 and 514); queue manager 113,408 cells, 130 macros (was 704) | `make synth-unit UNIT=<unit> UNIT_STEP=synth` |
-| Lab-min synthesis | whole Lab-min, RTL before this release's unit changes | 477,416 cells; fails the per-unit limit (observability past 60,000); no timing figure (timing step stopped) | `make synth-lab` |
-| Lab-min parser layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the parser alone through detailed routing and the final report, 625 MHz | 0 violations, 32,344 nets routed; setup +231.3 ps (slow), +755.1 ps (fast); hold +89.5 ps (slow), +39.4 ps (fast) | `make pnr PNR_UNITS=prs` |
-| the same for the control unit | core clock 625 MHz, control clock 200 MHz | 0 violations, 6,695 nets routed; setup +467.9 ps (slow), +541.0 ps (fast); hold +67.8 ps (slow), +30.4 ps (fast) | `make pnr PNR_UNITS=ctl` |
-| the same for the multicast replicator | 625 MHz, one register-file macro | 0 violations, 9,752 nets routed; setup +609.4 ps (slow), +1,016.9 ps (fast); hold +87.8 ps (slow), +19.1 ps (fast) | `make pnr PNR_UNITS=mcr` |
-| the same for the prefix engine | 625 MHz, 23 RAM macros, the RTL of this release | 0 violations, 4,810 nets routed; setup +547.2 ps (slow), +973.7 ps (fast); hold +89.8 ps (slow), +18.6 ps (fast) | `make pnr PNR_UNITS=lpm` |
+| deliberate test bugs caught | thirty one-line faults drawn once from the units' RTL (m17 redrawn), each applied to a copy and run against its test | 27 caught by their tests; 3 survivors proved equivalent (m01, m13, m18, SymbiYosys from reset); none waived; 1,041 s with 2 at a time, on this revision's tree before its last change (the watermarks' width in `ita_obs_wm` and the queue manager's table field; every row applies to the final tree, which was not run) | `make mutants` (after `make test`) |
+| line and branch coverage of the RTL at least 90 %, in every unit and overall, and the test plan's cover points | every run of `make test` in both configurations (the known failing run writes no data); figures of the revision before this one, not measured on this one (its `.ci/run` checks them) | lines 98.7 %, branches 97.6 % over the RTL; every unit at 90 % or more but the resolver's branches, 88.3 % (a listed shortfall: no run writes table data that its checks refuse); the flow hash not reached by any run (excluded, its bench owed); 9 of 9 cover points hit | `make test COV=1`, then `make coverage` (both in `.ci/run`) |
+| Edge-switch synthesized hierarchically, every unit | each unit in its own flow run, the top with the units as black boxes, this revision's RTL | 1,058,515 cells with 1,651 RAM macros (largest units: OBS 217,154, PED 179,798, ING 174,071, QM 114,272) | `make synth` (table: `make synth-sta`) |
+| Edge-switch at 625 MHz after synthesis (slow corner, no wire delay, no buffering) | the assembled switch, every path but the reset trees | not met: worst slack -262,835.5 ps, 41,522 failing core-clock endpoints, set by unbuffered nets (the worst: 1,472 loads in the buffer manager); paths whose largest net has at most 64 loads: +824.4 ps; port and control clocks without a failing endpoint | `make synth-sta` |
+| Lab-min units at most 60,000 cells after synthesis (40,000 aimed at) for the unit-by-unit layout | whole Lab-min in one run, each unit its own module | not met: observability 112,473 (past 60,000); editor and dispatcher 40,469 (past the 40,000 aimed at); every other unit within 40,000 (queue manager 38,904, buffer manager 38,848, aggregator 39,393, exact match 36,583, parser 33,349); 403,810 cells in all | `make synth-lab` |
+| Lab-min layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with a minimum port delay of 0 and clock uncertainty | the prefix engine alone, 625 MHz, 23 RAM macros, 1,464 hold buffers | 0 violations, 6,260 nets routed; setup +159.1 ps (slow), +743.6 ps (fast); hold +65.2 ps (slow), +7.6 ps (fast) | `make pnr PNR_UNITS=lpm` |
+| the same for the control unit | core clock 625 MHz, control clock 200 MHz, 1,800 hold buffers | detailed routing not finished when this revision was closed (after global routing setup +306.3 ps, hold +8.2 ps, slow corner, estimated parasitics) | `make pnr PNR_UNITS=ctl` |
+| the same for the multicast replicator | 625 MHz, one register-file macro, 5,526 hold buffers | detailed routing not finished when this revision was closed (after global routing setup +413.8 ps, hold +4.2 ps, slow corner, estimated parasitics) | `make pnr PNR_UNITS=mcr` |
+| the same for the parser | 625 MHz, 4,805 hold buffers | not met: detailed routing stopped by the kernel for lack of memory at 40 % of its first pass; after global routing setup +3.0 ps, hold +20.5 ps (slow corner, estimated parasitics) | `make pnr PNR_UNITS=prs` |
 
 ## Known issues
 
 Not met or not built in this release (release 1.0 is not declared: the layout, timing,
 gate-level and closure checks below are not all met):
 
-- Layout (`make pnr`): of the Lab-min units the parser, the control unit and the multicast
-  replicator (earlier RTL) and the prefix engine (this release's RTL) pass; the prefix
-  engine's router was first ended four times by the kernel when the shared flow machine ran
-  out of memory, and the fifth run passed in 41 minutes. The resolver, queue manager,
-  scheduler, buffer manager, aggregator and editor were not reached. The exact-match engine
-  (36,724 cells) is now within the size for a layout of its own; the observability unit is not.
-- Gate-level test (`make gls`, new): on the Lab-min netlist of commit c584061 (477,416 cells,
-  16 minutes to compile, 64 minutes for 4,415 core cycles in Icarus) the init sweep ends at
-  the RTL's cycle and every egress frame matches byte for byte, but the test fails: the
-  transmit and trap streams' tlast and tuser were X while tvalid was 0 (fixed in the RTL
-  since, by qualifying them with tvalid, not rerun at gate level), and one further output was
-  still X after the init sweep (not named by that run).
-- Edge-switch timing: `make synth` is hierarchical now (each unit in its own flow run, the
-  top with the units as black boxes, one OpenSTA run over the assembled netlists), but only
-  seven units were synthesized in this release's time (control unit, parser, resolver, prefix
-  engine, exact match, replicator, scheduler; before this release's unit changes): the
-  assembled switch is not timed. Of the units alone at 625 MHz the parser and the resolver
-  meet it after placement; the exact-match engine's placement (registered RAM fan-out, banks)
-  was stopped in global placement with the placer's estimate at -1,208 ps (its worst
-  floorplan path: the overflow CAM's priority select into the hit RAM's write mask); the
-  queue manager's placement (130 macros now, from 704) was stopped in global placement (its
-  floorplan path: the free list's write data into 131 register-file pins unbuffered, the
-  floorplan's repair being skipped for units of more than 64 macros); the other units are
-  not placed.
+- Layout (`make pnr`), with the constraints of this revision (minimum port delay 0, clock
+  uncertainty 50 ps setup and 25 ps hold, driver and load on every port): the prefix engine
+  passes, the control unit's and the replicator's detailed routing had not finished when this revision was closed; the parser's detailed routing was stopped by the kernel for lack of
+  memory (10.1 GB) at 40 % of its first pass and not run again in this revision (after global
+  routing setup +3.0 ps, hold +20.5 ps at the slow corner): a miss. The resolver, queue
+  manager, scheduler, buffer manager, aggregator, editor, exact-match engine and
+  observability unit are not laid out. The hold repair of the minimum port delay of 0 adds
+  delay buffers on the input paths (parser 4,805, prefix engine 1,464, control unit 1,800,
+  replicator 5,526, against 33,461, 3,574, 6,435 and 8,914 cells after synthesis).
+- Gate-level test (`make gls`): not run on this revision's netlist (it takes about 80 minutes
+  after `make synth-lab`); its last run, on an earlier netlist, failed on X control outputs.
+- Edge-switch timing: `make synth` of every unit and the assembled timing (`make synth-sta`)
+  ran on this revision: the worst slack after synthesis is -262,835.5 ps, set by nets of up
+  to 1,473 loads that only the layout buffers (paths whose largest net has at most 64 loads:
+  +824.4 ps). No Edge-switch unit is placed with this revision's constraints: the
+  Edge-switch is not shown to meet 625 MHz. On Lab-min the queue manager's dequeue response
+  into the buffer manager's admission occupancy fails by 78.0 ps after synthesis (32 cells,
+  no net above 10 loads), a path the wider occupancy lengthened.
 - Edge-switch dispatcher: its egress FIFOs (18,810 flip-flops) stay in flops, where the RAM map
   finds register-file tiles about 2.7 times larger.
-- Lab-min observability unit: 116,299 cells after synthesis (`make synth-unit UNIT=obs
-  UNIT_STEP=synth ITA_CFG=lab`), past the 60,000 limit of a unit-by-unit layout. The tracer's
-  record store is now one bank per tap and the small counter RAMs are register-file tiles;
-  the counter banks (about 55 % of the unit) keep one update engine per bank, because the
-  unit bench checks every bank at one event per cycle and the exact issue cycle of each
-  access: scaling the engines to Lab-min's event rate needs that bench changed first. The
-  queue manager grew to 42,451 cells on Lab-min (past the 40,000 aimed at, within 60,000).
-- Coverage and mutants run in CI and pass (Measured results); the resolver's branches (88.3 %)
-  are a listed shortfall, the flow hash is not reached by any run, and m03 is waived.
+- Lab-min observability unit: 112,473 cells after synthesis (`make synth-lab`), past the
+  60,000 limit of a unit-by-unit layout: its counter banks keep one update engine per bank,
+  because the unit bench checks every bank at one event per cycle and the exact issue cycle
+  of each access; scaling the engines to Lab-min's event rate needs that bench changed first.
+- Coverage and mutants run in CI (Measured results); the resolver's branches (88.3 %) are a
+  listed shortfall and the flow hash is not reached by any run.
 - The asynchronous FIFO's ordering at four entries is checked to 28 steps only (bounded,
   not proved), and the RAM FIFO is proved at depth 4 only (`make formal`).
 - A frame aborted at ingress by a reset of its port's receive clock is counted as a MAC error.
@@ -266,18 +261,39 @@ Failing runs kept in the suite (`dv/known_failures.txt`, a line and a reason eac
 
 Limitations and weaknesses:
 
-- CI time: `.ci/run` on a clean clone with an empty HOME took 70 minutes 30 seconds (4,228 s:
-  tests with coverage 2,362 s, formal 1,339 s one proof after another, mutants 495 s) while a
-  layout ran beside it; its coverage stage failed then on the resolver's branches and the
-  flow hash, which the shortfall and exclusion lists now carry (make coverage passes on that
-  run's data), and formal now runs its proofs side by side (8 minutes 42 seconds for the 32
-  tasks): about an hour is expected, twice the requirements' half-hour aim.
+- CI time: `.ci/run` on a clean clone with an empty HOME took about 50 minutes for the
+  revision before this one, past the requirements' half-hour aim; this revision adds seven
+  top-level runs (`flood_order`, `early_drops` and `inject_runt` in both configurations,
+  `queue_cells` on the Edge-switch: 20 minutes alone on a loaded machine) and two
+  observability-bench runs. A full `.ci/run` of this revision was started on a clean
+  clone beside the layout runs and had not finished when the revision was closed (its
+  finished runs passed, see the test plan).
 - Admission reset state: with alpha 1, several congested queues of one port can together hold
   up to k/(k+1) of the shared pool; only a port limit (off at reset) bounds that, and no
   top-level run covers it. The drop reconciliation per queue and source port
   (`check_losses`) runs in `route_change` and `slow_port` only; the other lossy runs
   reconcile totals. On Lab-min the `shaper` run reserves more cells than the buffer holds
   and passes with exhaustion drops.
+- Order of unicast frames and copies: a unicast frame waits at the buffer manager's join
+  while an earlier frame of its ingress port is in the replicator, and the join (every port's
+  frames behind it) waits with it: after a frame of n copies the wait is n + 2 cycles when
+  the replicator is otherwise idle, so mixed unicast and replicated traffic of one port joins
+  more slowly than either alone; the wait follows the earlier frames' list lengths and has
+  no fixed bound (no wait-bound assertion). Neither performance target has that mix. On
+  Lab-min the reported traffic alone (`flood_order`, phase 1) did not reorder on the RTL
+  without the wait; the run shows the fault there only with another port keeping the
+  replicator busy.
+- Queue cell counts: exact at every reachable value; the TBL_QM_QUEUE cells field saturates
+  at 32,767 and the queue watermarks at 65,535 (Edge-switch only; a Lab-min queue holds at
+  most 8,256 cells); only `queue_cells` (Edge-switch) takes a count past 32,767.
+- Foreign-reset levels: each use of another domain's reset as data goes through a two-flop
+  synchronizer; the SDC's synchronizer rule leaves the hold check off on the path from the
+  reset synchronizer into that synchronizer's first flop, a same-clock path in the egress
+  port (its reasoning needs the level to rise at least one edge after the transmit FIFO's
+  own reset release; an unflagged hold violation there would break it). An underrun in the
+  two cycles before a core reset is not reported, and a register request that reaches the
+  register file in the two or three cycles before it sees a control reset may still run,
+  its answer lost with the reset.
 - Scoreboard: a frame aborted in a reset window leaves its dequeue note behind, which could
   attribute a later copy of the same frame to the wrong queue (found by reasoning).
 - Exact-match engine: two forwarding cases of the new storage (a bucket read in the cycle of,
