@@ -231,7 +231,8 @@ gate-level and closure checks below are not all met):
   +824.4 ps). No Edge-switch unit is placed with this revision's constraints: the
   Edge-switch is not shown to meet 625 MHz. On Lab-min the queue manager's dequeue response
   into the buffer manager's admission occupancy fails by 78.0 ps after synthesis (32 cells,
-  no net above 10 loads), a path the wider occupancy lengthened.
+  no net above 10 loads; bits 14 to 16 of the occupancy; the RTL before the occupancy was
+  widened for the exact counts was not timed so).
 - Edge-switch dispatcher: its egress FIFOs (18,810 flip-flops) stay in flops, where the RAM map
   finds register-file tiles about 2.7 times larger.
 - Lab-min observability unit: 112,473 cells after synthesis (`make synth-lab`), past the
