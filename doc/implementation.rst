@@ -275,7 +275,7 @@ time of each unit's Yosys step on the loaded machine:
      - 132,158
      - 1,651
      - 1,264,636.8
-     - 
+     -
 
 Timing of the assembled switch after synthesis (``make synth-sta``, ``syn/synth_sta.tcl``:
 OpenSTA, slow corner, ``syn/ita_esw.sdc``, no wire delay, no buffering; the reset trees, 18
@@ -466,23 +466,23 @@ parasitics, propagated clocks).
    * - CTL
      - 6,435
      - 1,800
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - 0
+     - 0 of 8,508
+     - +324.2 ps
+     - +42.6 ps
+     - +474.5 ps
+     - +5.6 ps
+     - PASS
    * - MCR (1 macro)
      - 8,914
      - 5,526
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
-     - not finished
+     - 0
+     - 0 of 15,328
+     - +437.0 ps
+     - +65.6 ps
+     - +857.8 ps
+     - -5.2 ps
+     - FAIL (hold, fast corner)
 
 The hold buffers are what the minimum port delay of 0 asks for: every input path into a
 register must be at least as long as the unit's clock insertion delay (the clock-tree
@@ -494,6 +494,14 @@ from its inputs, takes 5,526 buffers for 8,914 cells). At the slow corner they t
 from the input paths: the parser's worst setup slack after global routing fell to +3.0 ps
 (its worst path ``g_bnd[6]`` ``t.nxt_r`` to ``g_bnd[7]`` ``t.nxt_type`` inside the unit
 stays; the port paths now have hold buffers).
+
+The replicator misses by 5.2 ps of hold at the fast corner after detailed routing: from the
+table-access front end's field register (``u_front`` ``o_fields``) into a data pin of the
+replication-list macro; the flow's hold repair ran before detailed routing on estimated
+parasitics (+4.2 ps hold after global routing), and no repair follows the routing. Detailed
+routing took 55 minutes (control unit) and 57 minutes (replicator) in a second start from
+global routing (their first detailed routing was ended by the same stop command as the
+parser's second start, below), the prefix engine's 1 hour 42 minutes.
 
 The parser's detailed routing was stopped by the kernel for lack of memory (10.1 GB resident,
 the machine's 24 GB taken by the other runs and the test suite) at 40 percent of the router's
@@ -524,7 +532,8 @@ What was not run, and misses
   60,000 of a unit laid out alone (``make synth-lab`` fails); it was not laid out.
 * Lab-min after synthesis: the queue manager's dequeue response into the buffer manager's
   admission occupancy, -78.0 ps over 32 cells before placement (above).
-* ``make pnr``: the parser's detailed routing was stopped by the kernel for lack of memory
+* ``make pnr``: the replicator fails its sign-off check by 5.2 ps of hold at the fast corner
+  (above); the parser's detailed routing was stopped by the kernel for lack of memory
   and not run again (figures after global routing only); the resolver, queue manager,
   scheduler, buffer manager, aggregator, editor and dispatcher and exact-match engine, which
   are within the 60,000 cells, were not laid out in this revision; the requirement of ``make

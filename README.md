@@ -205,8 +205,8 @@ targets are the requirements' figures.
 | Edge-switch at 625 MHz after synthesis (slow corner, no wire delay, no buffering) | the assembled switch, every path but the reset trees | not met: worst slack -262,835.5 ps, 41,522 failing core-clock endpoints, set by unbuffered nets (the worst: 1,472 loads in the buffer manager); paths whose largest net has at most 64 loads: +824.4 ps; port and control clocks without a failing endpoint | `make synth-sta` |
 | Lab-min units at most 60,000 cells after synthesis (40,000 aimed at) for the unit-by-unit layout | whole Lab-min in one run, each unit its own module | not met: observability 112,473 (past 60,000); editor and dispatcher 40,469 (past the 40,000 aimed at); every other unit within 40,000 (queue manager 38,904, buffer manager 38,848, aggregator 39,393, exact match 36,583, parser 33,349); 403,810 cells in all | `make synth-lab` |
 | Lab-min layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with a minimum port delay of 0 and clock uncertainty | the prefix engine alone, 625 MHz, 23 RAM macros, 1,464 hold buffers | 0 violations, 6,260 nets routed; setup +159.1 ps (slow), +743.6 ps (fast); hold +65.2 ps (slow), +7.6 ps (fast) | `make pnr PNR_UNITS=lpm` |
-| the same for the control unit | core clock 625 MHz, control clock 200 MHz, 1,800 hold buffers | detailed routing not finished when this revision was closed (after global routing setup +306.3 ps, hold +8.2 ps, slow corner, estimated parasitics) | `make pnr PNR_UNITS=ctl` |
-| the same for the multicast replicator | 625 MHz, one register-file macro, 5,526 hold buffers | detailed routing not finished when this revision was closed (after global routing setup +413.8 ps, hold +4.2 ps, slow corner, estimated parasitics) | `make pnr PNR_UNITS=mcr` |
+| the same for the control unit | core clock 625 MHz, control clock 200 MHz, 1,800 hold buffers | 0 violations, 8,508 nets routed; setup +324.2 ps (slow), +474.5 ps (fast); hold +42.6 ps (slow), +5.6 ps (fast) | `make pnr PNR_UNITS=ctl` |
+| the same for the multicast replicator | 625 MHz, one register-file macro, 5,526 hold buffers | not met: hold -5.2 ps at the fast corner (table-access field register into the replication-list macro); 0 violations, 15,328 nets routed; setup +437.0 ps (slow), +857.8 ps (fast); hold +65.6 ps (slow) | `make pnr PNR_UNITS=mcr` |
 | the same for the parser | 625 MHz, 4,805 hold buffers | not met: detailed routing stopped by the kernel for lack of memory at 40 % of its first pass; after global routing setup +3.0 ps, hold +20.5 ps (slow corner, estimated parasitics) | `make pnr PNR_UNITS=prs` |
 
 ## Known issues
@@ -216,7 +216,7 @@ gate-level and closure checks below are not all met):
 
 - Layout (`make pnr`), with the constraints of this revision (minimum port delay 0, clock
   uncertainty 50 ps setup and 25 ps hold, driver and load on every port): the prefix engine
-  passes, the control unit's and the replicator's detailed routing had not finished when this revision was closed; the parser's detailed routing was stopped by the kernel for lack of
+  passes, and so does the control unit; the replicator fails by 5.2 ps of hold at the fast corner after detailed routing (the flow's hold repair runs before it, on estimated parasitics); the parser's detailed routing was stopped by the kernel for lack of
   memory (10.1 GB) at 40 % of its first pass and not run again in this revision (after global
   routing setup +3.0 ps, hold +20.5 ps at the slow corner): a miss. The resolver, queue
   manager, scheduler, buffer manager, aggregator, editor, exact-match engine and
