@@ -514,13 +514,26 @@ report after its repair).
 Gate-level test, ``make gls``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Not run on this revision's netlist: the test takes about 80 minutes (compile and run in
-Icarus) after ``make synth-lab``, whose netlist was ready too late in this revision. It was
-last run on an earlier netlist, where it failed on X control outputs (the transmit and trap
-streams' ``tlast`` and ``tuser`` while ``tvalid`` was 0, since qualified with ``tvalid`` in the
-RTL, and one output not named by that run); that result is not of this RTL. The requirement
-that Lab-min's netlist pass one top-level test and leave reset with every control output known
-is therefore not shown.
+On the netlist of ``make synth-lab`` of this revision (403,810 cells), Icarus Verilog 13:
+compile 14 minutes, run 17 minutes for the test's 4,415 core cycles (the make target's own
+final lines were cut off when the command that started it was stopped during the run; the
+run itself went to its end and its log, ``$(BUILD)/gls/run.log``, was read). The test fails,
+with 2 errors, both from its check of every output after the init sweep:
+
+* from X through reset: the resets released at core cycle 12; every control output (valids,
+  readies, lasts, users, AXI4-Lite responses, interrupt) 0 or 1 on every core cycle from
+  core cycle 28 to the end; ``STATUS.INIT_DONE`` read at core cycle 1,328 after 39 reads,
+  as in the RTL; every table write answered OKAY (2,253 core cycles); the known-unicast frame
+  on port 2 only, the flooded frame on ports 0, 2 and 3, all four byte for byte as the
+  specification gives them, nothing on port 1 or the trap port;
+* the check of every output port, data included, after the init sweep: ``o_tx_tdata`` of the
+  four MAC ports and the trap stream's ``tdata`` and ``tkeep`` are X or Z on 3,052 core cycles
+  (first 1,364, last 4,415) while their ``tvalid`` is 0: they come from datapath registers
+  with enables and no reset (the coding standard's rule), X until a frame passes.
+
+So the netlist leaves reset with every control output known, as the requirements ask, and
+passes the test's traffic; ``make gls`` fails on the test's stricter check of the data
+outputs outside ``tvalid``.
 
 What was not run, and misses
 ----------------------------
@@ -538,7 +551,8 @@ What was not run, and misses
   scheduler, buffer manager, aggregator, editor and dispatcher and exact-match engine, which
   are within the 60,000 cells, were not laid out in this revision; the requirement of ``make
   pnr`` on every unit is not met.
-* ``make gls`` was not run on this revision's netlist (section "Gate-level test").
+* ``make gls`` fails on its check of the data outputs while ``tvalid`` is 0 (section
+  "Gate-level test"); its control-output checks and frames pass.
 * Hold timing and the fast corner are checked only by ``make pnr``; the synthesis figures are
   slow-corner setup figures. The CDC constraints leave the hold check off on the paths into
   the first flop of every two-flop synchronizer, among them same-clock paths from a reset

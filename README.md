@@ -208,6 +208,7 @@ targets are the requirements' figures.
 | the same for the control unit | core clock 625 MHz, control clock 200 MHz, 1,800 hold buffers | 0 violations, 8,508 nets routed; setup +324.2 ps (slow), +474.5 ps (fast); hold +42.6 ps (slow), +5.6 ps (fast) | `make pnr PNR_UNITS=ctl` |
 | the same for the multicast replicator | 625 MHz, one register-file macro, 5,526 hold buffers | not met: hold -5.2 ps at the fast corner (table-access field register into the replication-list macro); 0 violations, 15,328 nets routed; setup +437.0 ps (slow), +857.8 ps (fast); hold +65.6 ps (slow) | `make pnr PNR_UNITS=mcr` |
 | the same for the parser | 625 MHz, 4,805 hold buffers | not met: detailed routing stopped by the kernel for lack of memory at 40 % of its first pass; after global routing setup +3.0 ps, hold +20.5 ps (slow corner, estimated parasitics) | `make pnr PNR_UNITS=prs` |
+| Lab-min netlist from X in Icarus: every control output known after reset, one top-level test | the netlist of `make synth-lab`, tables of one VLAN written, a known-unicast and a flooded frame | control outputs known from core cycle 28, init done at core cycle 1,328, all four egress frames byte for byte; the test fails on its stricter check of the data outputs (`tdata`, and the trap stream's `tkeep`, X while `tvalid` is 0) | `make gls` |
 
 ## Known issues
 
@@ -223,8 +224,11 @@ gate-level and closure checks below are not all met):
   observability unit are not laid out. The hold repair of the minimum port delay of 0 adds
   delay buffers on the input paths (parser 4,805, prefix engine 1,464, control unit 1,800,
   replicator 5,526, against 33,461, 3,574, 6,435 and 8,914 cells after synthesis).
-- Gate-level test (`make gls`): not run on this revision's netlist (it takes about 80 minutes
-  after `make synth-lab`); its last run, on an earlier netlist, failed on X control outputs.
+- Gate-level test (`make gls`) on this revision's Lab-min netlist: from X through reset every
+  control output is known from core cycle 28, init done comes at the RTL's cycle and all four
+  frames leave byte for byte, but the test fails on its check of every output after the init
+  sweep: the MAC ports' `tdata` and the trap stream's `tdata` and `tkeep` are X while their
+  `tvalid` is 0 (datapath registers without reset).
 - Edge-switch timing: `make synth` of every unit and the assembled timing (`make synth-sta`)
   ran on this revision: the worst slack after synthesis is -262,835.5 ps, set by nets of up
   to 1,473 loads that only the layout buffers (paths whose largest net has at most 64 loads:
