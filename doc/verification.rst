@@ -733,11 +733,10 @@ unknown words read as counts; m28: the assertion ``a_idle_after_walk``, entries 
 pending with the walk stopped). A row whose old text is no longer found exactly once fails
 the target until it is redrawn or rewritten.
 
-Run on the RTL of this revision (``make mutants BUILD=... MUTANT_JOBS=2`` in a work tree,
-after the 18 named runs had passed unmutated in the same ``BUILD``, two at a time with
-``ccache``, on a loaded machine, 1,041 s): 30 rows applied, 27 killed by their tests, 3
-surviving and proved equivalent (m01, m13, m18), none waived; ``mutants: PASS``. Not run so:
-``make mutants`` as the last stage of ``.ci/run`` on a clean clone.
+Run on the RTL of this revision as the last stage of ``.ci/run`` on a clean clone (``make
+mutants`` after the stage's ``make test``, four at a time with ``ccache``, on a loaded machine,
+747 s): 30 rows applied, 27 killed by their tests, 3 surviving and proved equivalent (m01,
+m13, m18), none waived; ``mutants: PASS``.
 
 What this environment does not do yet
 -------------------------------------

@@ -199,7 +199,7 @@ targets are the requirements' figures.
 | watermarks and latency histograms exact at the top level | congested random traffic, pause, incast, programmed bin edges, reads, read-and-clear and snapshots under traffic | every queue's watermark and every bin equal to the model's, computed from its own cycle counts of the queue manager's enqueues and dequeues, both configurations | `make test TB=top`, run `obs_exact` |
 | packet tracer without lost records | traced frames of the most copies (every port, mirror, CPU) back to back | every record equal to the model's, none lost, both configurations | `make test TB=top`, run `trace_copies` |
 | packet tracer and capture buffer against the model | traced frames of every kind; trigger conditions under random traffic | every record and every entry read back equal to the model's (Edge-switch capture: 1,232 entries) | `make test TB=top`, runs `trace`, `capture` |
-| deliberate test bugs caught | thirty one-line faults drawn once from the units' RTL (m17 redrawn), each applied to a copy and run against its test | 27 caught by their tests; 3 survivors proved equivalent (m01, m13, m18, SymbiYosys from reset); none waived; 1,041 s with 2 at a time, on this revision's tree before its last change (the watermarks' width in `ita_obs_wm` and the queue manager's table field; every row applies to the final tree, which was not run) | `make mutants` (after `make test`) |
+| deliberate test bugs caught | thirty one-line faults drawn once from the units' RTL (m17 redrawn), each applied to a copy and run against its test | 27 caught by their tests; 3 survivors proved equivalent (m01, m13, m18, SymbiYosys from reset); none waived; 747 s with 4 at a time (this revision's `.ci/run`) | `make mutants` (after `make test`) |
 | line and branch coverage of the RTL at least 90 %, in every unit and overall, and the test plan's cover points | every run of `make test` in both configurations (344 runs passed, the known failing run writes no data), in this revision's `.ci/run` on a clean clone | lines 98.7 % (6,492 of 6,580), branches 97.6 % (2,746 of 2,813) over the RTL; every unit at 90 % or more but the resolver's branches, 88.3 % (a listed shortfall: no run writes table data that its checks refuse); the flow hash not reached by any run (excluded, its bench owed); 9 of 9 cover points hit | `make test COV=1`, then `make coverage` (both in `.ci/run`) |
 | Edge-switch synthesized hierarchically, every unit | each unit in its own flow run, the top with the units as black boxes, this revision's RTL | 1,058,515 cells with 1,651 RAM macros (largest units: OBS 217,154, PED 179,798, ING 174,071, QM 114,272) | `make synth` (table: `make synth-sta`) |
 | Edge-switch at 625 MHz after synthesis (slow corner, no wire delay, no buffering) | the assembled switch, every path but the reset trees | not met: worst slack -262,835.5 ps, 41,522 failing core-clock endpoints, set by unbuffered nets (the worst: 1,472 loads in the buffer manager); paths whose largest net has at most 64 loads: +824.4 ps; port and control clocks without a failing endpoint | `make synth-sta` |
@@ -271,10 +271,9 @@ Limitations and weaknesses:
   top-level runs (`flood_order`, `early_drops` and `inject_runt` in both configurations,
   `queue_cells` on the Edge-switch: 20 minutes alone on a loaded machine) and two
   observability-bench runs. The `.ci/run` of this revision on a clean clone with an empty
-  HOME, beside the layout runs (load average 15 to 29), took 89 minutes to the end of its
-  test stage (344 runs passed, the one known failure failed as listed) and passed its
-  coverage stage; its formal and mutants stages were still running when this revision was
-  closed.
+  HOME, beside the layout runs (load average 15 to 29), passed in 6,696 s (corpus check
+  45 s, lint, driver, tests and elab 5,325 s with 344 runs passed and the one known failure
+  failing as listed, coverage 29 s, formal 550 s with 32 of 32 proofs, mutants 747 s).
 - Admission reset state: with alpha 1, several congested queues of one port can together hold
   up to k/(k+1) of the shared pool; only a port limit (off at reset) bounds that, and no
   top-level run covers it. The drop reconciliation per queue and source port
